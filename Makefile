@@ -23,7 +23,7 @@ VFLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 VLINT      := rtl/lint/waivers.vlt
 
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link
-TOP_TESTS  := $(shell cat dv/tests/top_tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
+TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
 .PHONY: all lint elab test test-unit test-top model mutants clean
 

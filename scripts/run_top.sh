@@ -27,7 +27,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 fi
 
 # Tests: name, builds, seeds
-grep -v '^\s*#' dv/tests/top_tests.txt | while read -r name builds seeds; do
+cat dv/tests/*tests.txt | grep -v '^\s*#' | while read -r name builds seeds; do
   [[ -z ${name:-} ]] && continue
   [[ ",$builds," == *",$build,"* ]] || continue
   [[ -n $only && $name != "$only" ]] && continue

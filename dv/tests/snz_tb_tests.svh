@@ -1754,7 +1754,13 @@ class snz_tb_tests;
       "train_timeout":  train_timeout(env);
       "far_reset":      far_reset(env);
       "retrain_traffic": retrain_traffic(env);
-      default:          snz_tb_log::fail({"unknown test ", name});
+      default: begin
+        bit found;
+        snz_tb_port_tests::run(env, name, found);
+        if (!found) snz_tb_reg_tests::run(env, name, found);
+        if (!found) snz_tb_health_tests::run(env, name, found);
+        if (!found) snz_tb_log::fail({"unknown test ", name});
+      end
     endcase
   endtask
 endclass
