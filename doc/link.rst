@@ -152,3 +152,48 @@ Register field      Reset    Meaning
 
 Both timeouts should exceed the acknowledgment round trip. A shorter replay
 timeout only causes needless replays, which the receiver drops as duplicates.
+
+4.6 Link health
+===============
+
+Replays detect failing lanes only while data flits are outstanding. The
+receiver therefore also watches the flits themselves, idle flits included,
+so a dead or badly degraded link is noticed without traffic.
+
+The receiver keeps a count of consecutive flits with a bad CRC. It counts
+only in ACTIVE and only after the first flit with a good CRC since the link
+came up or returned from retrain, which are the flits that raise
+``crc_error``. Every flit with a good CRC clears the count, and the count is
+zero in every state other than ACTIVE, so entering RETRAIN clears it. When a
+bad flit brings the count to ``bad_flit_threshold`` or past it, the receiver
+reports one bad-flit run. A run is reported once, and the next run starts
+after a good flit or a retrain. A ``bad_flit_threshold`` of 0 turns the rule
+off.
+
+A bad-flit run is a local retrain request of the link manager (section
+5.4). The retrain runs the PRBS step, so the lanes that fail are found,
+mapped out and replaced by spares. With more failing lanes than spares the
+link goes down in the alignment step of the retrain instead. From LINK_DOWN
+the link manager starts a full training 64 clocks later, and every training
+that still finds too many failing lanes ends in LINK_DOWN again. Once the
+lanes recover, a training passes and the link returns to ACTIVE with credit
+initialization, without software action.
+
+A link that reaches ACTIVE and then receives no flit with a good CRC for
+``train_timeout`` clocks also requests a retrain, because the count above
+starts only at the first good flit. This covers lanes that fail between the
+PRBS step and the first flit.
+
+The reset value of ``bad_flit_threshold`` is 512 flits, which is the reset
+value of the replay and NAK timeouts in flit cycles. Even at a flit error
+rate of 1e-2 a run of 512 independent errors has a probability of 1e-1024,
+so a run means a lane fault. Error bursts of a few hundred flits stay below
+it, and replay recovers from them without a retrain. A dead link is still found within 512 flit cycles (853 ns in the large build,
+3.4 us in the small build), sooner than the four replays of 512 clocks that
+retrain a busy link.
+
+The per-lane PRBS error counters and the failing-lane bits show the result of
+the last PRBS step, in training or in retrain, and do not change while the
+link is ACTIVE. A lane that fails in ACTIVE shows up first as CRC errors and
+bad-flit runs. The retrain that the run starts counts the lane's PRBS errors
+again, so afterwards the counters and the receive map show the failing lane.

@@ -128,6 +128,13 @@
 #define SNZ_TRAIN_TIMEOUT_CLOCKS_SHIFT                   0u
 #define SNZ_TRAIN_TIMEOUT_CLOCKS_MASK                    0x000FFFFFu
 
+/* BAD_FLIT_THRESHOLD: Bad-flit run threshold (RW) */
+#define SNZ_BAD_FLIT_THRESHOLD_OFFSET                    0x044u
+#define SNZ_BAD_FLIT_THRESHOLD_RESET                     0x00000200u
+
+#define SNZ_BAD_FLIT_THRESHOLD_FLITS_SHIFT               0u
+#define SNZ_BAD_FLIT_THRESHOLD_FLITS_MASK                0x0000FFFFu
+
 /* IRQ_STATUS: Interrupt status (W1C) */
 #define SNZ_IRQ_STATUS_OFFSET                            0x050u
 #define SNZ_IRQ_STATUS_RESET                             0x00000000u
@@ -153,6 +160,9 @@
 
 #define SNZ_IRQ_REPLAY_TIMEOUT_SHIFT                     5u
 #define SNZ_IRQ_REPLAY_TIMEOUT_MASK                      0x00000020u
+
+#define SNZ_IRQ_BAD_FLIT_RUN_SHIFT                       6u
+#define SNZ_IRQ_BAD_FLIT_RUN_MASK                        0x00000040u
 
 #define SNZ_IRQ_ING_QUARANTINE_SHIFT(n)                  (8u + 1u * (n))
 #define SNZ_IRQ_ING_QUARANTINE_MASK(n)                   (0x1u << SNZ_IRQ_ING_QUARANTINE_SHIFT(n))
@@ -228,6 +238,11 @@
 #define SNZ_LINK_DOWNS_OFFSET                            0x120u
 #define SNZ_LINK_DOWNS_RESET                             0x00000000u
 #define SNZ_LINK_DOWNS_MAX                               0xFFFFFFFFu
+
+/* BAD_FLIT_RUNS: Bad-flit runs that reached the threshold (WC) */
+#define SNZ_BAD_FLIT_RUNS_OFFSET                         0x124u
+#define SNZ_BAD_FLIT_RUNS_RESET                          0x00000000u
+#define SNZ_BAD_FLIT_RUNS_MAX                            0xFFFFFFFFu
 
 /* ING_DROPPED: Packets dropped at ingress port p (WC) */
 #define SNZ_ING_DROPPED_OFFSET(n)                        (0x200u + 0x20u * (n))

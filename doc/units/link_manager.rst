@@ -39,7 +39,7 @@ MAP_XCHG        PRBS, OFF    Both sides hold the other's failing map
 ALIGN           ALIGN        Both receivers report alignment
 CREDIT_INIT     DATA         Both sides hold the other's pool sizes
 ACTIVE          DATA         Retrain, link down or disable
-RETRAIN         see 2.4      Retrain alignment done on both sides
+RETRAIN         see 5.4      Retrain alignment done on both sides
 LINK_DOWN       OFF          64 clocks have passed
 ==============  ===========  ===========================================
 
@@ -115,6 +115,10 @@ RETRAIN is entered from ACTIVE for one of the reasons below.
 
 * The retrain request bit of LINK_CTRL is written with 1.
 * The no-progress count reaches ``retrain_threshold``.
+* The receive link layer reports a bad-flit run (``i_rx_bad_run``), that is
+  ``bad_flit_threshold`` consecutive flits with a bad CRC (section 4.6).
+* No flit with a good CRC has arrived (``i_rx_synced`` low) for
+  ``train_timeout`` clocks since the state machine entered ACTIVE.
 * A RETRAIN message of the next round arrives from the far side.
 
 The no-progress count follows the ``replay_start`` and ``no_progress``
@@ -132,11 +136,23 @@ Entering RETRAIN, or any state other   Cleared
 than ACTIVE
 =====================================  =======================================
 
-A local request (register or count) is kept while ACTIVE lasts and acts only
-once the far side has been seen in ACTIVE, so a RETRAIN message never
-reaches a far side that is still in CREDIT_INIT. A request that meets an
-event of section 5.3 is dropped, and a register request outside ACTIVE has no
-effect.
+A local request (register, count, bad-flit run or missing good flit) is kept
+while ACTIVE lasts and acts only once the far side has been seen in ACTIVE,
+so a RETRAIN message never reaches a far side that is still in CREDIT_INIT. A
+request that meets an event of section 5.3 is dropped, and a register request
+or a bad-flit run outside ACTIVE has no effect. The receive link layer counts
+bad flits only in ACTIVE, and a run that it reports in the first clock of
+RETRAIN is counted in BAD_FLIT_RUNS but starts nothing.
+
+A retrain started by the receiver cannot repeat on its own. Entering RETRAIN
+clears the bad-flit count, the count stays zero until the link is ACTIVE
+again, and it restarts only after the first good flit. The retrain's PRBS
+step maps out the failing lanes, so the flits that follow are good. With more
+failing lanes than spares the retrain ends in LINK_DOWN at its alignment step
+(section 5.3), and the link then retries full training every 64 clocks plus
+the training time until the lanes recover. Only a lane fault that passes the
+PRBS check and still corrupts a full run of flits can start one retrain per
+run, and each of those is counted in RETRAINS and BAD_FLIT_RUNS.
 
 The retrain runs four steps: the request, which keeps the lanes in DATA until
 both sides agree, then PRBS, map exchange and alignment with the lane modes
@@ -233,8 +249,7 @@ was already raised when the APB reset asserted may or may not take effect.
 After an APB reset the bridge accepts a new access only once the core has
 dropped its acknowledge.
 
-PPROT is not checked. ``o_irq`` is held low because no interrupt source
-exists yet.
+PPROT is not checked. ``o_irq`` is the registered interrupt of section 6.5.
 
 5.8 Verification
 ================
