@@ -150,16 +150,27 @@ because the next good flit is then ahead.
 
 The state registers of the receiver are listed below.
 
-================  =====  ===========  ========================================
-Register          Width  Link-up      Content
-================  =====  ===========  ========================================
-``expected_r``    8      0            Sequence number of the next data flit
-``ack_r``         8      255          Last accepted sequence (``o_local_ack``)
-``synced_r``      1      0            A CRC-good flit has arrived
-``discard_r``     1      0            Discard state
-``nak_r``         1      0            NAK requested and not yet sent (``o_local_nak``)
-``nak_timer_r``   16     0            Clocks in discard state since the NAK was sent
-================  =====  ===========  ========================================
+==================  =====  ===========  ========================================
+Register            Width  Link-up      Content
+==================  =====  ===========  ========================================
+``expected_r``      8      0            Sequence number of the next data flit
+``ack_r``           8      255          Last accepted sequence (``o_local_ack``)
+``synced_r``        1      0            A CRC-good flit has arrived
+``discard_r``       1      0            Discard state
+``nak_r``           1      0            NAK requested and not yet sent (``o_local_nak``)
+``nak_timer_r``     16     0            Clocks in discard state since the NAK was sent
+``bad_count_r``     16     0            Consecutive bad flits in ACTIVE, saturating
+``run_reported_r``  1      0            The present run has been reported
+==================  =====  ===========  ========================================
+
+The bad-flit count of section 4.6 counts the flits that raise ``crc_error``
+while ``i_link_active`` is high and ``i_retrain`` is low, and every CRC-good
+flit clears it. Outside ACTIVE the count and the report flag are cleared in
+every clock. The flit whose count reaches ``i_bad_threshold`` (count + 1 at
+or above the threshold, which is not 0) raises ``o_bad_run`` for one clock,
+in the clock in which its other events appear. ``o_synced`` is
+``synced_r`` and tells the link manager whether a good flit has arrived since
+link-up or retrain. Both outputs come from flops.
 
 7.3.4 Replay
 ============
@@ -234,6 +245,7 @@ Receiver       ``seq_error``       A CRC-good flit ahead of the expected number 
 Receiver       ``duplicate``       A CRC-good data flit was a duplicate
 Receiver       ``nak_sent``        The pending NAK was placed in an outgoing header
 Receiver       ``fatal``           A CRC-good flit had a slot count above 14
+Receiver       ``o_bad_run``       A bad-flit run reached ``i_bad_threshold`` (own port)
 =============  ==================  ==============================================================
 
 7.3.6 Assertions
@@ -290,4 +302,13 @@ Assertion                                Rule
 ``snz_link_rx_discard_end_a``            The expected flit ends discard state and withdraws the NAK
 ``snz_link_rx_retrain_clear_a``          Retrain clears discard state, NAK and timer and keeps the expected number
 ``snz_link_rx_no_nak_unsynced_a``        A bad flit before the first good one requests no NAK
+``snz_link_rx_run_count_a``              A counted bad flit in ACTIVE adds one to the bad-flit count
+``snz_link_rx_run_good_clear_a``         A CRC-good flit clears the count and the report flag
+``snz_link_rx_run_active_only_a``        Outside ACTIVE the count is zero and no run is reported
+``snz_link_rx_run_retrain_clear_a``      Retrain clears the count
+``snz_link_rx_run_hold_a``               A clock without a checked flit leaves the count alone
+``snz_link_rx_run_once_a``               A run is reported once
+``snz_link_rx_run_reach_a``              A reported run reached a nonzero threshold on a bad flit
+``snz_link_rx_run_due_a``                A bad flit that reaches the threshold reports the run
+``snz_link_rx_run_synced_a``             A nonzero count implies a good flit since link-up
 =======================================  ========================================================

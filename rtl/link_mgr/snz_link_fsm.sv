@@ -21,6 +21,8 @@ module snz_link_fsm
   input  logic [7:0]                           i_retrain_threshold,
   input  logic                                 i_replay_start,
   input  logic                                 i_replay_no_progress,
+  input  logic                                 i_rx_bad_run,
+  input  logic                                 i_rx_synced,
   input  logic [15:0]                          i_prbs_clocks,
   input  logic [19:0]                          i_train_timeout,
   input  logic                                 i_fatal,
@@ -243,13 +245,15 @@ module snz_link_fsm
   // A request waits in ACTIVE until the far side has been seen there, so that
   // the far side never gets a RETRAIN message while still in CREDIT_INIT.
   logic stall_hit;
+  logic no_good_flit;
   logic retrain_want;
   logic far_active;
   logic go_down;
   logic go_retrain;
 
   assign stall_hit    = (i_retrain_threshold != '0) && (stall_count_r >= i_retrain_threshold);
-  assign retrain_want = retrain_pending_r || i_retrain_req || stall_hit;
+  assign no_good_flit = (state_r == LINK_ACTIVE) && !i_rx_synced && timed_out;
+  assign retrain_want = retrain_pending_r || i_retrain_req || stall_hit || i_rx_bad_run || no_good_flit;
   assign far_active   = (far_level_r >= msg_level(MSG_CREDIT_ACK, 1'b1));
   assign go_down      = far_restart || i_fatal;
   assign go_retrain   = retrain_in || (retrain_want && far_active);
@@ -553,6 +557,23 @@ module snz_link_fsm
   // Entering retrain starts a new no-progress count
   snz_fsm_stall_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LINK_RETRAIN) |-> (stall_count_r == '0));
+
+  // Receiver health requests act like a register request
+  snz_fsm_bad_run_retrain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_ACTIVE) && i_enable && i_rx_bad_run && far_active && !go_down
+    |=> (state_r == LINK_RETRAIN));
+
+  snz_fsm_bad_run_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_ACTIVE) && i_enable && i_rx_bad_run && !go_retrain && !go_down
+    |=> retrain_pending_r);
+
+  snz_fsm_no_good_retrain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_ACTIVE) && i_enable && !i_rx_synced && timed_out && far_active && !go_down
+    |=> (state_r == LINK_RETRAIN));
+
+  snz_fsm_no_good_quiet: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_ACTIVE) && !retrain_pending_r && !i_retrain_req && !stall_hit && !i_rx_bad_run
+    && !timed_out && !retrain_in |=> (state_r != LINK_RETRAIN));
 
   snz_fsm_pending_only_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retrain_pending_r |-> $past(state_r == LINK_ACTIVE));

@@ -64,7 +64,10 @@ module snz_link_mgr
   input  egr_event_t [NUM_PORTS-1:0]           i_egr_event,
   input  tx_event_t                            i_tx_event,
   input  rx_event_t                            i_rx_event,
-  input  logic                                 i_unp_fatal
+  input  logic                                 i_rx_synced,
+  input  logic                                 i_rx_bad_run,
+  input  logic                                 i_unp_fatal,
+  output logic [15:0]                          o_bad_threshold
 );
 
   // ---------------------------------------------------------------------------
@@ -138,8 +141,10 @@ module snz_link_mgr
     .i_egr_event       (i_egr_event),
     .i_tx_event        (i_tx_event),
     .i_rx_event        (i_rx_event),
+    .i_rx_bad_run      (i_rx_bad_run),
     .i_fatal           (fatal),
     .o_cfg             (cfg),
+    .o_bad_threshold   (o_bad_threshold),
     .o_irq             (o_irq)
   );
 
@@ -188,6 +193,8 @@ module snz_link_mgr
     .i_retrain_threshold  (cfg.retrain_threshold),
     .i_replay_start       (i_tx_event.replay_start),
     .i_replay_no_progress (i_tx_event.no_progress),
+    .i_rx_bad_run         (i_rx_bad_run),
+    .i_rx_synced          (i_rx_synced),
     .i_prbs_clocks        (cfg.prbs_clocks),
     .i_train_timeout      (cfg.train_timeout),
     .i_fatal              (fatal),

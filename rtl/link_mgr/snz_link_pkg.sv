@@ -86,6 +86,7 @@ package snz_link_pkg;
   localparam logic [11:0] REG_RETRAIN_THRESHOLD = 12'h038;
   localparam logic [11:0] REG_PRBS_CLOCKS       = 12'h03C;
   localparam logic [11:0] REG_TRAIN_TIMEOUT     = 12'h040;
+  localparam logic [11:0] REG_BAD_FLIT_THRESH   = 12'h044;
   localparam logic [11:0] REG_IRQ_STATUS        = 12'h050;
   localparam logic [11:0] REG_IRQ_ENABLE        = 12'h054;
 
@@ -120,10 +121,11 @@ package snz_link_pkg;
     CNT_REPLAYS         = 4'd5,
     CNT_REPLAY_TIMEOUTS = 4'd6,
     CNT_RETRAINS        = 4'd7,
-    CNT_LINK_DOWNS      = 4'd8
+    CNT_LINK_DOWNS      = 4'd8,
+    CNT_BAD_FLIT_RUNS   = 4'd9
   } link_count_e;
 
-  localparam int unsigned LINK_COUNTS           = 9;
+  localparam int unsigned LINK_COUNTS           = 10;
 
   // Ingress counters of one port from REG_ING_COUNT + 0x20 * port
   typedef enum logic [2:0] {
@@ -153,6 +155,7 @@ package snz_link_pkg;
   localparam int unsigned IRQ_FATAL              = 3;
   localparam int unsigned IRQ_CRC_ERROR          = 4;
   localparam int unsigned IRQ_REPLAY_TIMEOUT     = 5;
+  localparam int unsigned IRQ_BAD_FLIT_RUN       = 6;
   localparam int unsigned IRQ_ING_QUARANTINE     = 8;
   localparam int unsigned IRQ_ING_DATA_PARITY    = 12;
   localparam int unsigned IRQ_ING_PLACEMENT      = 16;
@@ -168,5 +171,6 @@ package snz_link_pkg;
   localparam logic [7:0]  RETRAIN_THRESH_RESET  = 8'd4;
   localparam logic [15:0] PRBS_CLOCKS_RESET     = 16'd256;
   localparam logic [19:0] TRAIN_TIMEOUT_RESET   = 20'd100000;
+  localparam logic [15:0] BAD_FLIT_THRESH_RESET = 16'd512;
 
 endpackage

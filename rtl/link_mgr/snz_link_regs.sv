@@ -46,10 +46,12 @@ module snz_link_regs
   input  egr_event_t [NUM_PORTS-1:0]    i_egr_event,
   input  tx_event_t                     i_tx_event,
   input  rx_event_t                     i_rx_event,
+  input  logic                          i_rx_bad_run,
   input  logic                          i_fatal,
 
   // Configuration and interrupt
   output cfg_t                          o_cfg,
+  output logic [15:0]                   o_bad_threshold,
   output logic                          o_irq
 );
 
@@ -58,7 +60,7 @@ module snz_link_regs
   localparam int unsigned DROP_W      = $bits(i_ing_event[0].dropped_pkts);
 
   // Interrupt sources that the build has
-  localparam logic [31:0] IRQ_MASK = 32'h0000_003F |
+  localparam logic [31:0] IRQ_MASK = 32'h0000_007F |
                                      (32'((1 << NUM_PORTS) - 1) << IRQ_ING_QUARANTINE) |
                                      (32'((1 << NUM_PORTS) - 1) << IRQ_ING_DATA_PARITY) |
                                      (32'((1 << NUM_PORTS) - 1) << IRQ_ING_PLACEMENT) |
@@ -144,6 +146,7 @@ module snz_link_regs
     link_event[CNT_REPLAY_TIMEOUTS] = i_tx_event.timer_expiry;
     link_event[CNT_RETRAINS]        = (i_state == LINK_RETRAIN) && (state_r != LINK_RETRAIN);
     link_event[CNT_LINK_DOWNS]      = (i_state == LINK_DOWN) && (state_r != LINK_DOWN);
+    link_event[CNT_BAD_FLIT_RUNS]   = i_rx_bad_run;
 
     ing_event = '0;
     egr_event = '0;
@@ -226,6 +229,7 @@ module snz_link_regs
   logic [7:0]                            retrain_threshold_r;
   logic [15:0]                           prbs_clocks_r;
   logic [19:0]                           train_timeout_r;
+  logic [15:0]                           bad_threshold_r;
   logic [31:0]                           irq_status_r;
   logic [31:0]                           irq_enable_r;
 
@@ -384,6 +388,10 @@ module snz_link_regs
           read_value = {12'd0, train_timeout_r};
           writable   = 1'b1;
         end
+        REG_BAD_FLIT_THRESH: begin
+          read_value = {16'd0, bad_threshold_r};
+          writable   = 1'b1;
+        end
         REG_IRQ_STATUS: begin
           read_value = irq_status_r;
           writable   = 1'b1;
@@ -432,6 +440,7 @@ module snz_link_regs
       retrain_threshold_r <= RETRAIN_THRESH_RESET;
       prbs_clocks_r       <= PRBS_CLOCKS_RESET;
       train_timeout_r     <= TRAIN_TIMEOUT_RESET;
+      bad_threshold_r     <= BAD_FLIT_THRESH_RESET;
       irq_enable_r        <= '0;
     end else begin
       retrain_req_r      <= 1'b0;
@@ -453,6 +462,7 @@ module snz_link_regs
           REG_RETRAIN_THRESHOLD: retrain_threshold_r <= merged[7:0];
           REG_PRBS_CLOCKS:       prbs_clocks_r       <= merged[15:0];
           REG_TRAIN_TIMEOUT:     train_timeout_r     <= merged[19:0];
+          REG_BAD_FLIT_THRESH:   bad_threshold_r     <= merged[15:0];
           REG_IRQ_ENABLE:        irq_enable_r        <= merged & IRQ_MASK;
           default: begin
           end
@@ -478,6 +488,7 @@ module snz_link_regs
     irq_set[IRQ_FATAL]          = fatal_r;
     irq_set[IRQ_CRC_ERROR]      = link_event_r[CNT_CRC_ERRORS];
     irq_set[IRQ_REPLAY_TIMEOUT] = link_event_r[CNT_REPLAY_TIMEOUTS];
+    irq_set[IRQ_BAD_FLIT_RUN]   = link_event_r[CNT_BAD_FLIT_RUNS];
     for (int p = 0; p < NUM_PORTS; p++) begin
       irq_set[IRQ_ING_QUARANTINE+p]     = ing_event_r[p][CNT_ING_CTRL_PARITY][0];
       irq_set[IRQ_ING_DATA_PARITY+p]    = ing_event_r[p][CNT_ING_DATA_PARITY][0];
@@ -522,6 +533,8 @@ module snz_link_regs
     o_cfg.train_timeout     = train_timeout_r;
   end
 
+  assign o_bad_threshold = bad_threshold_r;
+
   // Data flits are not counted, and fatal errors arrive merged on i_fatal
   logic unused_events;
 
@@ -545,6 +558,12 @@ module snz_link_regs
 
   snz_regs_irq_set_wins_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (irq_set != '0) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
+
+  snz_regs_bad_run_irq_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    link_event_r[CNT_BAD_FLIT_RUNS] |=> irq_status_r[IRQ_BAD_FLIT_RUN]);
+
+  snz_regs_bad_threshold_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write && (i_addr == REG_BAD_FLIT_THRESH) |=> (o_bad_threshold == $past(merged[15:0])));
 
   snz_regs_one_clear_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({link_clear, ing_clear, egr_clear}));

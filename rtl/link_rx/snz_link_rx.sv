@@ -13,8 +13,10 @@ module snz_link_rx
 
   // Link state and configuration
   input  logic                                 i_link_up,
+  input  logic                                 i_link_active,
   input  logic                                 i_retrain,
   input  logic [15:0]                          i_nak_timeout,
+  input  logic [15:0]                          i_bad_threshold,
 
   // Flits from the lane unit
   input  logic                                 i_flit_valid,
@@ -34,13 +36,16 @@ module snz_link_rx
   output far_info_t                            o_far,
 
   // Status
-  output rx_event_t                            o_event
+  output rx_event_t                            o_event,
+  output logic                                 o_synced,
+  output logic                                 o_bad_run
 );
 
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
   localparam int unsigned TIMER_W = 16;
+  localparam int unsigned RUN_W   = 16;
 
   localparam logic [SEQ_W-1:0] SEQ_FIRST = '0;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
@@ -102,6 +107,15 @@ module snz_link_rx
   logic                      nak_timer_armed;
   logic                      nak_timer_fire;
 
+  // Bad-flit run
+  logic                      run_watch;
+  logic                      run_reach;
+  logic                      bad_run;
+  logic [RUN_W-1:0]          bad_count_r;
+  logic [RUN_W-1:0]          bad_count_nxt;
+  logic                      run_reported_r;
+  logic                      run_reported_nxt;
+
   // Outputs
   logic                      acc_valid_r;
   payload_t                  acc_r;
@@ -109,6 +123,7 @@ module snz_link_rx
   far_info_t                 far_r;
   rx_event_t                 event_nxt;
   rx_event_t                 event_r;
+  logic                      bad_run_r;
 
   // ---------------------------------------------------------------------------
   // CRC stages
@@ -276,6 +291,41 @@ module snz_link_rx
   end
 
   // ---------------------------------------------------------------------------
+  // Bad-flit run
+  // ---------------------------------------------------------------------------
+  // Counts the bad flits that raise crc_error, so nothing counts before the
+  // first good flit after link-up or retrain. The count lives only in ACTIVE,
+  // which keeps a retrain from starting the next one.
+  assign run_watch = i_link_active && !i_retrain;
+  assign run_reach = ({1'b0, bad_count_r} + 1'b1) >= {1'b0, i_bad_threshold};
+  assign bad_run   = crc_error && run_watch && !run_reported_r && run_reach
+                  && (i_bad_threshold != '0);
+
+  always_comb begin
+    bad_count_nxt    = bad_count_r;
+    run_reported_nxt = run_reported_r || bad_run;
+
+    if (crc_error && (bad_count_r != '1)) begin
+      bad_count_nxt = bad_count_r + 1'b1;
+    end
+
+    if (good || !run_watch) begin
+      bad_count_nxt    = '0;
+      run_reported_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_count_r    <= '0;
+      run_reported_r <= 1'b0;
+    end else begin
+      bad_count_r    <= bad_count_nxt;
+      run_reported_r <= run_reported_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -292,10 +342,12 @@ module snz_link_rx
       acc_valid_r <= 1'b0;
       far_valid_r <= 1'b0;
       event_r     <= '0;
+      bad_run_r   <= 1'b0;
     end else begin
       acc_valid_r <= accept;
       far_valid_r <= good;
       event_r     <= event_nxt;
+      bad_run_r   <= bad_run;
     end
   end
 
@@ -315,6 +367,8 @@ module snz_link_rx
   assign o_local_ack = ack_r;
   assign o_local_nak = nak_r;
   assign o_event     = event_r;
+  assign o_synced    = synced_r;
+  assign o_bad_run   = bad_run_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -395,9 +449,47 @@ module snz_link_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     crc_valid == $past(pipe2_valid_r));
 
+  snz_link_rx_run_count_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    crc_error && run_watch && (bad_count_r != '1) |=> (bad_count_r == $past(bad_count_r) + 1'b1));
+
+  snz_link_rx_run_good_clear_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    good |=> (bad_count_r == '0) && !run_reported_r);
+
+  snz_link_rx_run_active_only_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !run_watch |=> (bad_count_r == '0) && !run_reported_r && !o_bad_run);
+
+  snz_link_rx_run_retrain_clear_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retrain |=> (bad_count_r == '0));
+
+  snz_link_rx_run_hold_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !crc_error && !good && run_watch |=> $stable(bad_count_r) && $stable(run_reported_r));
+
+  snz_link_rx_run_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_reported_r |-> !bad_run);
+
+  snz_link_rx_run_reach_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bad_run |-> (32'($past(bad_count_r)) + 1 >= 32'($past(i_bad_threshold)))
+               && ($past(i_bad_threshold) != '0) && $past(crc_error));
+
+  snz_link_rx_run_due_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    crc_error && run_watch && !run_reported_r && (i_bad_threshold != '0)
+    && (32'(bad_count_r) + 1 >= 32'(i_bad_threshold)) |=> o_bad_run);
+
+  snz_link_rx_run_synced_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bad_count_r != '0) |-> synced_r);
+
   snz_link_rx_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_acc_valid, o_far_valid, o_local_ack, o_local_nak, o_event}));
+    !$isunknown({o_acc_valid, o_far_valid, o_local_ack, o_local_nak, o_event, o_synced, o_bad_run}));
   // verilog_format: on
 `endif
 

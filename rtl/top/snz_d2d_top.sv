@@ -157,6 +157,9 @@ module snz_d2d_top
   logic                                        far_valid;
   far_info_t                                   far;
   rx_event_t                                   rx_event;
+  logic                                        rx_synced;
+  logic                                        rx_bad_run;
+  logic [15:0]                                 bad_threshold;
 
   // Unpacker to egress
   slot_t [NUM_PORTS-1:0][CXS_SLOTS-1:0]        str_slots;
@@ -300,8 +303,10 @@ module snz_d2d_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_link_up        (link_up),
+    .i_link_active    (link_active),
     .i_retrain        (retrain),
     .i_nak_timeout    (cfg.nak_timeout),
+    .i_bad_threshold  (bad_threshold),
     .i_flit_valid     (rx_flit_valid),
     .i_flit           (rx_flit),
     .o_acc_valid      (acc_valid),
@@ -311,7 +316,9 @@ module snz_d2d_top
     .i_local_nak_sent (local_nak_sent),
     .o_far_valid      (far_valid),
     .o_far            (far),
-    .o_event          (rx_event)
+    .o_event          (rx_event),
+    .o_synced         (rx_synced),
+    .o_bad_run        (rx_bad_run)
   );
 
   // ---------------------------------------------------------------------------
@@ -431,7 +438,10 @@ module snz_d2d_top
     .i_egr_event       (egr_event),
     .i_tx_event        (tx_event),
     .i_rx_event        (rx_event),
-    .i_unp_fatal       (unp_fatal)
+    .i_rx_synced       (rx_synced),
+    .i_rx_bad_run      (rx_bad_run),
+    .i_unp_fatal       (unp_fatal),
+    .o_bad_threshold   (bad_threshold)
   );
 
 endmodule
