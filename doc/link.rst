@@ -179,6 +179,12 @@ that still finds too many failing lanes ends in LINK_DOWN again. Once the
 lanes recover, a training passes and the link returns to ACTIVE with credit
 initialization, without software action.
 
+The rule sees a lane fault only through the flits that it corrupts. The
+payload slots of an idle flit are zero (section 3.1), so a lane that is stuck
+at 0 and carries only payload bits corrupts no idle flit. Such a lane is found
+by this rule or by replay once data flits cross it, and a lane stuck at 1 is
+found on an idle link.
+
 A link that reaches ACTIVE and then receives no flit with a good CRC for
 ``train_timeout`` clocks also requests a retrain, because the count above
 starts only at the first good flit. This covers lanes that fail between the

@@ -189,10 +189,9 @@
 #define SNZ_RX_FAIL_MAP_COUNT                            3u
 #define SNZ_RX_FAIL_MAP_RESET                            0x00000000u
 
-/* PRBS_FAIL: Lanes failing the PRBS check now (RO) */
+/* PRBS_FAIL: Lanes failing the PRBS check now (all lanes of the build before the first PRBS step) (RO) */
 #define SNZ_PRBS_FAIL_OFFSET(n)                          (0x080u + 0x4u * (n))
 #define SNZ_PRBS_FAIL_COUNT                              3u
-#define SNZ_PRBS_FAIL_RESET                              0x00000000u
 
 /* CRC_ERRORS: Flits with a bad CRC (WC) */
 #define SNZ_CRC_ERRORS_OFFSET                            0x100u
@@ -256,7 +255,7 @@
 #define SNZ_ING_DATA_PARITY_RESET                        0x00000000u
 #define SNZ_ING_DATA_PARITY_MAX                          0x0000FFFFu
 
-/* ING_CTRL_PARITY: Quarantines of ingress port p (WC) */
+/* ING_CTRL_PARITY: Control errors of ingress port p (WC) */
 #define SNZ_ING_CTRL_PARITY_OFFSET(n)                    (0x208u + 0x20u * (n))
 #define SNZ_ING_CTRL_PARITY_COUNT                        4u
 #define SNZ_ING_CTRL_PARITY_RESET                        0x00000000u
@@ -280,7 +279,7 @@
 #define SNZ_EGR_CLOSED_RESET                             0x00000000u
 #define SNZ_EGR_CLOSED_MAX                               0x0000FFFFu
 
-/* EGR_CTRL_PARITY: Quarantines of egress port p (WC) */
+/* EGR_CTRL_PARITY: Control errors of egress port p (WC) */
 #define SNZ_EGR_CTRL_PARITY_OFFSET(n)                    (0x304u + 0x10u * (n))
 #define SNZ_EGR_CTRL_PARITY_COUNT                        4u
 #define SNZ_EGR_CTRL_PARITY_RESET                        0x00000000u

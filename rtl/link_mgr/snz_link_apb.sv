@@ -115,7 +115,10 @@ module snz_link_apb
       pslverr_r      <= 1'b0;
       prdata_r       <= '0;
     end else begin
-      pready_r <= 1'b0;
+      // The response lives for its one PREADY clock, so the pins need no gating
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+      prdata_r  <= '0;
 
       if (start) begin
         phase_r <= PHASE_REQUEST;
@@ -152,8 +155,8 @@ module snz_link_apb
   end
 
   assign o_pready  = pready_r;
-  assign o_pslverr = pready_r && pslverr_r;
-  assign o_prdata  = pready_r ? prdata_r : '0;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata  = prdata_r;
 
   // ---------------------------------------------------------------------------
   // Core side
@@ -259,6 +262,9 @@ module snz_link_apb
 
   snz_apb_ready_pulse_a: assert property (@(posedge i_pclk) disable iff (!i_presetn)
     o_pready |=> !o_pready);
+
+  snz_apb_quiet_pins_a: assert property (@(posedge i_pclk) disable iff (!i_presetn)
+    !o_pready |-> !o_pslverr && (o_prdata == '0));
 
   snz_apb_ready_in_access_a: assert property (@(posedge i_pclk) disable iff (!i_presetn)
     o_pready |-> i_psel && i_penable);

@@ -82,6 +82,13 @@ module snz_link_fsm
   logic [7:0]                         stall_count_r;
   logic [LEVEL_W-1:0]                 ack_sent_r;
   logic                               retrain_pending_r;
+  link_state_e                        state_nxt;
+  link_state_e                        step_nxt;
+  logic                               link_up_r;
+  logic                               link_active_r;
+  logic                               retrain_r;
+  lane_mode_e                         tx_mode_r;
+  lane_mode_e                         rx_mode_r;
 
   // Training step, which inside RETRAIN is held in step_r
   assign step = (state_r == LINK_RETRAIN) ? step_r : state_r;
@@ -259,6 +266,85 @@ module snz_link_fsm
   assign go_retrain   = retrain_in || (retrain_want && far_active);
 
   // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  logic map_fail;
+  logic train_fail;
+  logic retrain_fail;
+  logic leave_down;
+
+  assign map_fail     = map_over_r && (timer_r >= TIMER_W'(MAP_CHECK_AT));
+  assign train_fail   = far_restart || timed_out || (up_state && i_fatal)
+                     || ((state_r == LINK_ALIGN) && map_fail);
+  assign retrain_fail = far_restart || timed_out || i_fatal || ((step_r == LINK_ALIGN) && map_fail);
+  assign leave_down   = (state_r == LINK_DISABLED) || (timer_r >= TIMER_W'(DOWN_CLOCKS));
+
+  always_comb begin
+    state_nxt = state_r;
+    step_nxt  = step_r;
+    if (!i_enable) begin
+      state_nxt = LINK_DISABLED;
+    end else begin
+      unique case (state_r)
+        LINK_DISABLED,
+        LINK_DOWN: begin
+          if (leave_down) begin
+            state_nxt = LINK_HANDSHAKE;
+          end
+        end
+
+        LINK_HANDSHAKE: begin
+          if (step_complete) begin
+            state_nxt = LINK_PRBS;
+          end
+        end
+
+        LINK_PRBS,
+        LINK_MAP_XCHG,
+        LINK_ALIGN,
+        LINK_CREDIT_INIT: begin
+          if (train_fail) begin
+            state_nxt = LINK_DOWN;
+          end else if (step_complete) begin
+            unique case (state_r)
+              LINK_PRBS:     state_nxt = LINK_MAP_XCHG;
+              LINK_MAP_XCHG: state_nxt = LINK_ALIGN;
+              LINK_ALIGN:    state_nxt = LINK_CREDIT_INIT;
+              default:       state_nxt = LINK_ACTIVE;
+            endcase
+          end
+        end
+
+        LINK_ACTIVE: begin
+          if (go_down) begin
+            state_nxt = LINK_DOWN;
+          end else if (go_retrain) begin
+            state_nxt = LINK_RETRAIN;
+            step_nxt  = LINK_HANDSHAKE;
+          end
+        end
+
+        LINK_RETRAIN: begin
+          if (retrain_fail) begin
+            state_nxt = LINK_DOWN;
+          end else if (step_complete) begin
+            unique case (step_r)
+              LINK_HANDSHAKE: step_nxt = LINK_PRBS;
+              LINK_PRBS:      step_nxt = LINK_MAP_XCHG;
+              LINK_MAP_XCHG:  step_nxt = LINK_ALIGN;
+              default:        state_nxt = LINK_ACTIVE;
+            endcase
+          end
+        end
+
+        default: begin
+          state_nxt = LINK_DOWN;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // State machine
   // ---------------------------------------------------------------------------
   function automatic logic [7:0] next_tag(logic [7:0] tag);
@@ -291,6 +377,8 @@ module snz_link_fsm
       retrain_pending_r <= 1'b0;
       ack_sent_r        <= '0;
     end else begin
+      state_r       <= state_nxt;
+      step_r        <= step_nxt;
       credit_init_r <= 1'b0;
       if (timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
@@ -342,14 +430,11 @@ module snz_link_fsm
         end
       end
 
-      if (!i_enable) begin
-        state_r <= LINK_DISABLED;
-      end else begin
+      if (i_enable) begin
         unique case (state_r)
           LINK_DISABLED,
           LINK_DOWN: begin
-            if ((state_r == LINK_DISABLED) || (timer_r >= TIMER_W'(DOWN_CLOCKS))) begin
-              state_r         <= LINK_HANDSHAKE;
+            if (leave_down) begin
               my_tag_r        <= next_tag(my_tag_r);
               far_tag_valid_r <= 1'b0;
               full_r          <= 1'b1;
@@ -366,7 +451,6 @@ module snz_link_fsm
 
           LINK_HANDSHAKE: begin
             if (step_complete) begin
-              state_r <= LINK_PRBS;
               timer_r <= '0;
             end
           end
@@ -375,27 +459,21 @@ module snz_link_fsm
           LINK_MAP_XCHG,
           LINK_ALIGN,
           LINK_CREDIT_INIT: begin
-            if (far_restart || timed_out || (up_state && i_fatal)
-                || ((state_r == LINK_ALIGN) && map_over_r && (timer_r >= TIMER_W'(MAP_CHECK_AT)))) begin
-              state_r <= LINK_DOWN;
+            if (train_fail) begin
               timer_r <= '0;
             end else if (step_complete) begin
               timer_r <= '0;
               unique case (state_r)
                 LINK_PRBS: begin
-                  state_r  <= LINK_MAP_XCHG;
                   my_map_r <= i_rx_prbs_fail;
                 end
                 LINK_MAP_XCHG: begin
-                  state_r  <= LINK_ALIGN;
                   tx_map_r <= far_map_r;
                   rx_map_r <= my_map_r;
                 end
                 LINK_ALIGN: begin
-                  state_r <= LINK_CREDIT_INIT;
                 end
                 default: begin
-                  state_r       <= LINK_ACTIVE;
                   credit_init_r <= 1'b1;
                 end
               endcase
@@ -404,14 +482,11 @@ module snz_link_fsm
 
           LINK_ACTIVE: begin
             if (go_down) begin
-              state_r           <= LINK_DOWN;
               timer_r           <= '0;
               retrain_pending_r <= 1'b0;
             end else if (go_retrain) begin
               // The requester moves to the next round, and the far side
               // follows the round of its request.
-              state_r           <= LINK_RETRAIN;
-              step_r            <= LINK_HANDSHAKE;
               full_r            <= 1'b0;
               round_r           <= retrain_in ? i_rx_msg.flags.round : !round_r;
               far_level_r       <= retrain_in ? rx_level : '0;
@@ -423,34 +498,25 @@ module snz_link_fsm
           end
 
           LINK_RETRAIN: begin
-            if (far_restart || timed_out || i_fatal
-                || ((step_r == LINK_ALIGN) && map_over_r && (timer_r >= TIMER_W'(MAP_CHECK_AT)))) begin
-              state_r <= LINK_DOWN;
+            if (retrain_fail) begin
               timer_r <= '0;
             end else if (step_complete) begin
               timer_r <= '0;
               unique case (step_r)
-                LINK_HANDSHAKE: begin
-                  step_r <= LINK_PRBS;
-                end
                 LINK_PRBS: begin
-                  step_r   <= LINK_MAP_XCHG;
                   my_map_r <= i_rx_prbs_fail;
                 end
                 LINK_MAP_XCHG: begin
-                  step_r   <= LINK_ALIGN;
                   tx_map_r <= far_map_r;
                   rx_map_r <= my_map_r;
                 end
                 default: begin
-                  state_r <= LINK_ACTIVE;
                 end
               endcase
             end
           end
 
           default: begin
-            state_r <= LINK_DOWN;
             timer_r <= '0;
           end
         endcase
@@ -464,28 +530,34 @@ module snz_link_fsm
   // The retrain request step keeps the lanes in DATA until both sides agree.
   // The receiver stops checking once its map is latched, while the far
   // receiver may still be checking this transmitter.
+  link_state_e step_after;
+  lane_mode_e  tx_mode_nxt;
+  lane_mode_e  rx_mode_nxt;
+
+  assign step_after = (state_nxt == LINK_RETRAIN) ? step_nxt : state_nxt;
+
   always_comb begin
-    unique case (step)
+    unique case (step_after)
       LINK_PRBS: begin
-        o_tx_mode = LANE_PRBS;
-        o_rx_mode = LANE_PRBS;
+        tx_mode_nxt = LANE_PRBS;
+        rx_mode_nxt = LANE_PRBS;
       end
       LINK_MAP_XCHG: begin
-        o_tx_mode = LANE_PRBS;
-        o_rx_mode = LANE_OFF;
+        tx_mode_nxt = LANE_PRBS;
+        rx_mode_nxt = LANE_OFF;
       end
       LINK_ALIGN: begin
-        o_tx_mode = LANE_ALIGN;
-        o_rx_mode = LANE_ALIGN;
+        tx_mode_nxt = LANE_ALIGN;
+        rx_mode_nxt = LANE_ALIGN;
       end
       LINK_CREDIT_INIT,
       LINK_ACTIVE: begin
-        o_tx_mode = LANE_DATA;
-        o_rx_mode = LANE_DATA;
+        tx_mode_nxt = LANE_DATA;
+        rx_mode_nxt = LANE_DATA;
       end
       default: begin
-        o_tx_mode = (state_r == LINK_RETRAIN) ? LANE_DATA : LANE_OFF;
-        o_rx_mode = (state_r == LINK_RETRAIN) ? LANE_DATA : LANE_OFF;
+        tx_mode_nxt = (state_nxt == LINK_RETRAIN) ? LANE_DATA : LANE_OFF;
+        rx_mode_nxt = (state_nxt == LINK_RETRAIN) ? LANE_DATA : LANE_OFF;
       end
     endcase
   end
@@ -493,10 +565,30 @@ module snz_link_fsm
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // Decoded from the next state, so they change in the same clock as state_r
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r     <= 1'b0;
+      link_active_r <= 1'b0;
+      retrain_r     <= 1'b0;
+      tx_mode_r     <= LANE_OFF;
+      rx_mode_r     <= LANE_OFF;
+    end else begin
+      link_up_r     <= (state_nxt == LINK_CREDIT_INIT) || (state_nxt == LINK_ACTIVE)
+                    || (state_nxt == LINK_RETRAIN);
+      link_active_r <= (state_nxt == LINK_ACTIVE) || (state_nxt == LINK_RETRAIN);
+      retrain_r     <= (state_nxt == LINK_RETRAIN);
+      tx_mode_r     <= tx_mode_nxt;
+      rx_mode_r     <= rx_mode_nxt;
+    end
+  end
+
   assign o_state       = state_r;
-  assign o_link_up     = up_state;
-  assign o_link_active = (state_r == LINK_ACTIVE) || (state_r == LINK_RETRAIN);
-  assign o_retrain     = (state_r == LINK_RETRAIN);
+  assign o_link_up     = link_up_r;
+  assign o_link_active = link_active_r;
+  assign o_retrain     = retrain_r;
+  assign o_tx_mode     = tx_mode_r;
+  assign o_rx_mode     = rx_mode_r;
   assign o_credit_init = credit_init_r;
   assign o_far_pool    = far_pool_r;
   assign o_tx_fail_map = tx_map_r;
@@ -590,6 +682,20 @@ module snz_link_fsm
   snz_fsm_map_over_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((state_r == LINK_ALIGN) || ((state_r == LINK_RETRAIN) && (step_r == LINK_ALIGN)))
     && i_enable && map_over_r && (timer_r >= TIMER_W'(MAP_CHECK_AT)) |=> (state_r == LINK_DOWN));
+
+  // Registered outputs follow the state without delay
+  snz_fsm_link_up_decode: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_link_up == up_state);
+
+  snz_fsm_active_decode: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_link_active == ((state_r == LINK_ACTIVE) || (state_r == LINK_RETRAIN)))
+    && (o_retrain == (state_r == LINK_RETRAIN)));
+
+  snz_fsm_mode_decode: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((step == LINK_PRBS) == (o_tx_mode == LANE_PRBS && o_rx_mode == LANE_PRBS))
+    && ((step == LINK_ALIGN) == (o_tx_mode == LANE_ALIGN))
+    && ((o_rx_mode == LANE_DATA) == ((step == LINK_CREDIT_INIT) || (step == LINK_ACTIVE)
+                                     || ((state_r == LINK_RETRAIN) && (step_r == LINK_HANDSHAKE)))));
 
   snz_fsm_prbs_check_in_prbs: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rx_mode == LANE_PRBS) |-> (step == LINK_PRBS));

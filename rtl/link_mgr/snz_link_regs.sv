@@ -130,6 +130,10 @@ module snz_link_regs
   logic                                            link_rise_r;
   logic                                            link_fall_r;
   logic                                            fatal_r;
+  logic [MAX_STREAMS-1:0]                          ing_quarantined_r;
+  logic [MAX_STREAMS-1:0]                          egr_quarantined_r;
+  logic [MAX_STREAMS-1:0]                          ing_quarantine_rise_r;
+  logic [MAX_STREAMS-1:0]                          egr_quarantine_rise_r;
 
   logic [LINK_COUNTS-1:0]                          link_event;
   logic [MAX_STREAMS-1:0][ING_COUNTS-1:0][DROP_W-1:0] ing_event;
@@ -163,23 +167,31 @@ module snz_link_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      link_event_r <= '0;
-      ing_event_r  <= '0;
-      egr_event_r  <= '0;
-      state_r      <= LINK_DISABLED;
-      active_r     <= 1'b0;
-      link_rise_r  <= 1'b0;
-      link_fall_r  <= 1'b0;
-      fatal_r      <= 1'b0;
+      link_event_r          <= '0;
+      ing_event_r           <= '0;
+      egr_event_r           <= '0;
+      state_r               <= LINK_DISABLED;
+      active_r              <= 1'b0;
+      link_rise_r           <= 1'b0;
+      link_fall_r           <= 1'b0;
+      fatal_r               <= 1'b0;
+      ing_quarantined_r     <= '0;
+      egr_quarantined_r     <= '0;
+      ing_quarantine_rise_r <= '0;
+      egr_quarantine_rise_r <= '0;
     end else begin
-      link_event_r <= link_event;
-      ing_event_r  <= ing_event;
-      egr_event_r  <= egr_event;
-      state_r      <= i_state;
-      active_r     <= i_link_active;
-      link_rise_r  <= i_link_active && !active_r;
-      link_fall_r  <= !i_link_active && active_r;
-      fatal_r      <= i_fatal;
+      link_event_r          <= link_event;
+      ing_event_r           <= ing_event;
+      egr_event_r           <= egr_event;
+      state_r               <= i_state;
+      active_r              <= i_link_active;
+      link_rise_r           <= i_link_active && !active_r;
+      link_fall_r           <= !i_link_active && active_r;
+      fatal_r               <= i_fatal;
+      ing_quarantined_r     <= MAX_STREAMS'(i_ing_quarantined);
+      egr_quarantined_r     <= MAX_STREAMS'(i_egr_quarantined);
+      ing_quarantine_rise_r <= MAX_STREAMS'(i_ing_quarantined) & ~ing_quarantined_r;
+      egr_quarantine_rise_r <= MAX_STREAMS'(i_egr_quarantined) & ~egr_quarantined_r;
     end
   end
 
@@ -490,11 +502,11 @@ module snz_link_regs
     irq_set[IRQ_REPLAY_TIMEOUT] = link_event_r[CNT_REPLAY_TIMEOUTS];
     irq_set[IRQ_BAD_FLIT_RUN]   = link_event_r[CNT_BAD_FLIT_RUNS];
     for (int p = 0; p < NUM_PORTS; p++) begin
-      irq_set[IRQ_ING_QUARANTINE+p]     = ing_event_r[p][CNT_ING_CTRL_PARITY][0];
+      irq_set[IRQ_ING_QUARANTINE+p]     = ing_quarantine_rise_r[p];
       irq_set[IRQ_ING_DATA_PARITY+p]    = ing_event_r[p][CNT_ING_DATA_PARITY][0];
       irq_set[IRQ_ING_PLACEMENT+p]      = ing_event_r[p][CNT_ING_PLACEMENT][0];
       irq_set[IRQ_ING_GROUP_OVERFLOW+p] = ing_event_r[p][CNT_ING_GROUP_OVERFLOW][0];
-      irq_set[IRQ_EGR_QUARANTINE+p]     = egr_event_r[p][CNT_EGR_CTRL_PARITY];
+      irq_set[IRQ_EGR_QUARANTINE+p]     = egr_quarantine_rise_r[p];
     end
   end
 
@@ -564,6 +576,14 @@ module snz_link_regs
 
   snz_regs_bad_threshold_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write && (i_addr == REG_BAD_FLIT_THRESH) |=> (o_bad_threshold == $past(merged[15:0])));
+
+  // Quarantine interrupts follow the status, not the control-error count
+  snz_regs_quarantine_irq_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ing_quarantine_rise_r != '0) || (egr_quarantine_rise_r != '0)
+    |=> ((irq_status_r >> IRQ_ING_QUARANTINE) & 32'(MAX_STREAMS'($past(ing_quarantine_rise_r))))
+        == 32'(MAX_STREAMS'($past(ing_quarantine_rise_r)))
+     && ((irq_status_r >> IRQ_EGR_QUARANTINE) & 32'(MAX_STREAMS'($past(egr_quarantine_rise_r))))
+        == 32'(MAX_STREAMS'($past(egr_quarantine_rise_r))));
 
   snz_regs_one_clear_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({link_clear, ing_clear, egr_clear}));
