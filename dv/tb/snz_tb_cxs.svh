@@ -67,6 +67,42 @@ class snz_tb_cxs_driver;
   // Sends nothing more once a packet is partly sent
   bit                   hold_mid;
 
+  // Check bits inverted on the next flit (data side, or the next clock
+  // without CXSVALID when flip_idle is set), on the next clock (CXSVALID,
+  // CXSCRDRTN), or for as long as the bit is set (CXSACTIVEREQ)
+  bit [63:0]            flip_datachk;
+  bit [4:0]             flip_cntlchk;
+  bit                   flip_prcltypechk;
+  bit                   flip_lastchk;
+  bit                   flip_idle;
+  bit                   flip_validchk;
+  bit                   flip_crdrtnchk;
+  bit                   flip_activereqchk;
+  longint               flips_done;
+  longint               flip_time;
+
+  // Port tests: stay in RUN and keep sending under CXSDEACTHINT, leave RUN
+  // and stay in STOP, send the open packet on in DEACTIVATE, leave RUN
+  // inside a packet, return credits in DEACTIVATE at a set rate
+  bit                   ignore_hint;
+  bit                   hold_stop;
+  bit                   deact_send;
+  int unsigned          deact_mid_pct  = 0;
+  int unsigned          return_pct     = 100;
+  longint               deact_flits;
+  longint               skews [2];
+
+  // Raw CXS flits sent ahead of the packets, marked for the monitor. A raw
+  // flit sent inside a packet abandons that packet.
+  bit [511:0]           raw_data [$];
+  bit [35:0]            raw_cntl [$];
+  longint               raw_sent;
+
+  // Pins driven in reset, and CXSACTIVEREQ raised in the first clock after
+  bit                   drive_in_reset;
+  bit                   req_at_reset_end;
+  bit                   in_reset;
+
   function new(snz_tb_cfg c, virtual snz_tb_cxs_if v, virtual snz_tb_die_if d,
                int unsigned die_index, int unsigned port_index);
     cfg  = c;
@@ -320,7 +356,7 @@ class snz_tb_cxs_driver;
     ack = ack_now;
     if (grant) credits++;
     snz_tb_log::check(credits <= 15, $sformatf("%s: %0d credits granted, more than 15", name, credits));
-    if (ack && req && !hint) begin
+    if (ack && req && (!hint || ignore_hint)) begin
       while (queue.size() < 8 && generated < pkt_limit) make_group();
     end
   endfunction
@@ -334,8 +370,10 @@ class snz_tb_cxs_driver;
     bit         valid;
     bit         rtn;
     bit         req_before;
+    bit         raw;
 
     valid = 1'b0;
+    raw   = 1'b0;
     rtn   = 1'b0;
     data  = vif.data;
     cntl  = vif.cntl;
@@ -349,16 +387,34 @@ class snz_tb_cxs_driver;
       cur = null;
       dropped += queue.size();
       queue.delete();
+      in_reset = 1'b1;
     end else begin
       req_before = req;
+      if (in_reset && req_at_reset_end) begin
+        req = 1'b1;
+        activations++;
+      end
+      in_reset = 1'b0;
       if (req && ack) begin
-        if (hint) begin
+        if ((hint && !ignore_hint) || hold_stop) begin
           req = 1'b0;
         end else begin
-          if (credits > 0 && !(hold_mid && cur != null) && build_flit(data, cntl, prc, last)) begin
+          if (credits > 0 && raw_data.size() != 0) begin
+            data  = raw_data.pop_front();
+            cntl  = raw_cntl.pop_front();
+            last  = 1'b0;
+            valid = 1'b1;
+            raw   = 1'b1;
+            credits--;
+            flits_sent++;
+            raw_sent++;
+            if (cur != null) dropped++;
+            cur = null;
+          end else if (credits > 0 && !(hold_mid && cur != null) && build_flit(data, cntl, prc, last)) begin
             valid = 1'b1;
             credits--;
             flits_sent++;
+            if (cur != null && deact_mid_pct != 0 && rng.percent(deact_mid_pct)) req = 1'b0;
           end
           if (!valid && credits > 0 && rng.ppm(return_ppm)) begin
             rtn = 1'b1;
@@ -372,13 +428,18 @@ class snz_tb_cxs_driver;
           end
         end
       end else if (!req && ack) begin
-        if (credits > 0) begin
+        if (deact_send && credits > 0 && cur != null && build_flit(data, cntl, prc, last)) begin
+          valid = 1'b1;
+          credits--;
+          flits_sent++;
+          deact_flits++;
+        end else if (credits > 0 && rng.percent(return_pct)) begin
           rtn = 1'b1;
           credits--;
           returns_sent++;
         end
       end else if (!req && !ack) begin
-        if (!hint && has_work()) begin
+        if (!hint && !hold_stop && has_work()) begin
           req = 1'b1;
           activations++;
         end
@@ -388,8 +449,10 @@ class snz_tb_cxs_driver;
       if (req != req_before && skew_pct != 0 && rng.percent(skew_pct)) begin
         if (rng.percent(50)) begin
           req_pin = req;
+          skews[0]++;
         end else begin
           chk_pin = ~req;
+          skews[1]++;
         end
         req_lag = 1'b1;
       end else begin
@@ -413,6 +476,46 @@ class snz_tb_cxs_driver;
     vif.crdrtnchk    = ~rtn;
     vif.activereq    = req_pin;
     vif.activereqchk = chk_pin;
+    vif.tb_raw       = raw;
+    inject(valid);
+
+    // Request, flit and return with good parity while the port is in reset
+    if (!dif.rst_n && drive_in_reset) begin
+      vif.valid        = 1'b1;
+      vif.validchk     = 1'b0;
+      vif.cntl         = 36'h1;
+      vif.cntlchk      = 5'(odd_parity(512'h1, cfg.cntl_w));
+      vif.crdrtn       = 1'b1;
+      vif.crdrtnchk    = 1'b0;
+      vif.activereq    = 1'b1;
+      vif.activereqchk = 1'b0;
+    end
+  endfunction
+
+  function void inject(bit valid);
+    bit data_side;
+    data_side = flip_datachk != 0 || flip_cntlchk != 0 || flip_prcltypechk || flip_lastchk;
+    if (data_side && valid != flip_idle) begin
+      vif.datachk      ^= flip_datachk;
+      vif.cntlchk      ^= flip_cntlchk;
+      vif.prcltypechk  ^= flip_prcltypechk;
+      vif.lastchk      ^= flip_lastchk;
+      flip_datachk     = '0;
+      flip_cntlchk     = '0;
+      flip_prcltypechk = 1'b0;
+      flip_lastchk     = 1'b0;
+      flips_done++;
+      flip_time = snz_tb_cycle;
+    end
+    if (flip_validchk || flip_crdrtnchk) begin
+      vif.validchk  ^= flip_validchk;
+      vif.crdrtnchk ^= flip_crdrtnchk;
+      flip_validchk  = 1'b0;
+      flip_crdrtnchk = 1'b0;
+      flips_done++;
+      flip_time = snz_tb_cycle;
+    end
+    if (flip_activereqchk) vif.activereqchk ^= 1'b1;
   endfunction
 
   task run();
@@ -451,6 +554,21 @@ class snz_tb_cxs_responder;
   // No grant while the monitor of this port sees a packet open
   snz_tb_cxs_monitor    watch;
   bit                   hold_mid;
+
+  // Port tests: check bits inverted on the next clock, grants in ACTIVATE
+  // ahead of CXSACTIVEACK, CXSDEACTHINT held, one grant outside the credit
+  // account, and pins driven in reset
+  bit                   flip_crdgntchk;
+  bit                   flip_activeackchk;
+  bit                   flip_deacthintchk;
+  longint               flips_done;
+  int unsigned          early_grants;
+  int unsigned          early_now;
+  longint               early_given;
+  bit                   hint_hold;
+  bit                   stray_grant;
+  longint               stray_done;
+  bit                   drive_in_reset;
 
   // State
   bit                   ack;
@@ -573,13 +691,20 @@ class snz_tb_cxs_responder;
       clear();
     end else begin
       if (!ack) begin
-        if (req_prev) begin
+        if (req_prev && early_now < early_grants && outstanding < int'(max_credit)) begin
+          grant = 1'b1;
+          early_now++;
+          early_given++;
+        end else if (req_prev) begin
           if (ack_wait == 0) ack_wait = rng.range(1, ack_delay_max + 1);
           ack_wait--;
           if (ack_wait == 0) ack = 1'b1;
         end else begin
-          ack_wait = 0;
+          ack_wait  = 0;
+          early_now = 0;
         end
+      end else begin
+        early_now = 0;
       end
 
       if (ack && req_prev) begin
@@ -600,7 +725,9 @@ class snz_tb_cxs_responder;
         deact_clocks++;
       end
 
-      if (hint) begin
+      if (hint_hold) begin
+        hint = 1'b1;
+      end else if (hint) begin
         if (rng.percent(3)) hint = 1'b0;
       end else if (ack && req_prev && rng.ppm(hint_ppm)) begin
         hint = 1'b1;
@@ -614,6 +741,29 @@ class snz_tb_cxs_responder;
     vif.activeackchk = ~ack;
     vif.deacthint    = hint;
     vif.deacthintchk = ~hint;
+
+    // Error injection
+    if (dif.rst_n && stray_grant && !grant) begin
+      vif.crdgnt    = 1'b1;
+      vif.crdgntchk = 1'b0;
+      stray_grant   = 1'b0;
+      stray_done++;
+    end
+    if (flip_crdgntchk || flip_activeackchk || flip_deacthintchk) begin
+      vif.crdgntchk    ^= flip_crdgntchk;
+      vif.activeackchk ^= flip_activeackchk;
+      vif.deacthintchk ^= flip_deacthintchk;
+      flip_crdgntchk    = 1'b0;
+      flip_activeackchk = 1'b0;
+      flip_deacthintchk = 1'b0;
+      flips_done++;
+    end
+    if (!dif.rst_n && drive_in_reset) begin
+      vif.crdgnt       = 1'b1;
+      vif.crdgntchk    = 1'b0;
+      vif.activeack    = 1'b1;
+      vif.activeackchk = 1'b0;
+    end
   endfunction
 
   task run();
@@ -639,6 +789,18 @@ class snz_tb_cxs_monitor;
   int unsigned          port;
   bit                   egress_rules;
   bit                   long_groups_ok;
+
+  // Port tests: at an ingress with parity_action set, a data-side parity
+  // error gives ENDERROR to every packet with a byte in the flit and a
+  // control-side one is counted, not failed. A raw flit from the driver is
+  // not decoded and ends the packet left open.
+  bit                   enabled = 1'b1;
+  bit                   parity_action;
+  bit                   poison;
+  bit                   cur_poisoned;
+  longint               data_parity_flits;
+  longint               ctrl_parity_clocks;
+  snz_tb_pkt            raw_closed [$];
 
   snz_tb_pkt            cur;
   bit                   cur_group;
@@ -727,7 +889,7 @@ class snz_tb_cxs_monitor;
         int unsigned end_byte;
         end_byte      = 4 * (field(cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w) + 1);
         append(cur, data, 0, end_byte);
-        cur.end_error = cntl[cfg.end_error_pos(0)];
+        cur.end_error = cntl[cfg.end_error_pos(0)] | cur_poisoned;
         cur.t_last    = snz_tb_cycle;
         if (cur_group) cur.group_end = 1'b1;
         done.push_back(cur);
@@ -777,8 +939,9 @@ class snz_tb_cxs_monitor;
       end else begin
         snz_tb_log::check(n + 1 == nstart, {name, ": START after a packet left open"});
         append(p, data, start_byte, cfg.cxs_bytes);
-        cur         = p;
-        cur_group   = 1'b0;
+        cur          = p;
+        cur_group    = 1'b0;
+        cur_poisoned = 1'b0;
         open_at_end = 1'b1;
       end
     end
@@ -813,6 +976,11 @@ class snz_tb_cxs_monitor;
       end
     end
 
+    if (poison) begin
+      foreach (done[i]) done[i].end_error = 1'b1;
+      if (cur != null) cur_poisoned = 1'b1;
+    end
+
     foreach (done[i]) begin
       packets++;
       bytes += done[i].data.size();
@@ -833,11 +1001,29 @@ class snz_tb_cxs_monitor;
       reset_clocks++;
       return;
     end
-    if (cfg.cxs_check) begin
+    poison = 1'b0;
+    if (parity_action && !egress_rules) begin
+      if (vif.validchk == vif.valid || vif.crdrtnchk == vif.crdrtn) ctrl_parity_clocks++;
+    end else if (cfg.cxs_check) begin
       snz_tb_log::check(vif.validchk == ~vif.valid, {name, ": CXSVALIDCHK parity"});
     end
     if (!vif.valid) return;
-    if (cfg.cxs_check) begin
+    if (!egress_rules && vif.tb_raw === 1'b1) begin
+      if (cur != null) raw_closed.push_back(cur);
+      cur         = null;
+      group_slots = 0;
+      return;
+    end
+    if (parity_action && !egress_rules) begin
+      bit [63:0] data_mask;
+      bit [4:0]  cntl_mask;
+      data_mask = cfg.cxs_bytes == 64 ? '1 : 64'hFFFF_FFFF;
+      cntl_mask = cfg.cntl_w == 36 ? 5'h1F : 5'h03;
+      poison = (vif.datachk & data_mask) != (odd_parity(vif.data, 8 * cfg.cxs_bytes) & data_mask)
+               || (vif.cntlchk & cntl_mask) != (5'(odd_parity({476'b0, vif.cntl}, cfg.cntl_w)) & cntl_mask)
+               || vif.prcltypechk != ~^vif.prcltype || vif.lastchk != ~vif.last;
+      if (poison) data_parity_flits++;
+    end else if (cfg.cxs_check) begin
       bit [63:0] data_chk;
       bit [4:0]  cntl_chk;
       bit [63:0] data_mask;
@@ -857,7 +1043,7 @@ class snz_tb_cxs_monitor;
   task run();
     forever begin
       @(posedge vif.clk);
-      sample();
+      if (enabled) sample();
     end
   endtask
 endclass

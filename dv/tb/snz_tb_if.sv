@@ -27,6 +27,9 @@ interface snz_tb_cxs_if (
   logic         activeackchk;
   logic         deacthint;
   logic         deacthintchk;
+
+  // Testbench marker of a raw flit from the upstream driver
+  logic         tb_raw;
 endinterface
 
 interface snz_tb_apb_if (
