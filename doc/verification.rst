@@ -293,6 +293,81 @@ retrain_traffic        LINK_CTRL retrain_req under saturation from die A, from d
 The activation tests A1 to A8 of the protocol models are written for unit
 testbenches of the ingress and egress and are not part of this suite.
 
+12.3.1 CXS port tests
+---------------------
+
+The tests below exercise the CXS ports at the top level and are listed in
+``dv/tests/ports_tests.txt``. For them the upstream driver can invert any
+check bit on one flit or one clock, hold the CXSACTIVEREQ check bit wrong,
+send raw flits that break placement, stay in RUN under CXSDEACTHINT, leave
+RUN inside a packet and send on in DEACTIVATE, and drive its pins in core
+reset. The responder can invert the check bit of each of its outputs, grant
+in ACTIVATE ahead of CXSACTIVEACK, hold CXSDEACTHINT and give one grant
+outside its credit account. An ingress monitor with parity actions set
+gives ENDERROR to every packet with a byte in a flit with a data-side parity
+error, so the reference model expects it on the lanes and at the egress.
+Counter changes are checked against values read before the stimulus.
+
+=====================  ============================================================  ============
+Test                   Stimulus and purpose                                          Builds
+=====================  ============================================================  ============
+parity_data            Every check bit of CXSDATA, CXSCNTL, CXSPRCLTYPE and CXSLAST  large, small
+                       inverted on one flit, on both dies, spread over the ports,
+                       under traffic. The packets of those flits arrive with
+                       ENDERROR, ING_DATA_PARITY counts each flit, no quarantine,
+                       ing_data_parity raised and ``o_irq`` follows it. Data-side
+                       check bits inverted in clocks without CXSVALID count nothing
+parity_ing_ctrl        CXSVALIDCHK and CXSCRDRTNCHK inverted for one clock and       large, small
+                       CXSACTIVEREQCHK held wrong, each on an idle port while the
+                       others carry traffic. CXSDEACTHINT, no grant, flits sent
+                       with the credits held are dropped and counted in
+                       ING_DROPPED, nothing reaches the far egress, STOP once the
+                       credits are back, ING_CTRL_PARITY 1, ing_quarantine raised.
+                       Then quarantine_clear and traffic both ways
+parity_egr_ctrl        CXSCRDGNTCHK, CXSACTIVEACKCHK and CXSDEACTHINTCHK inverted    large, small
+                       for one clock on an idle egress. The port leaves RUN with
+                       every credit back, does not request or send while its
+                       stream fills, EGR_CTRL_PARITY 1, egr_quarantine raised.
+                       After the clear the held packets are delivered exactly
+req_skew               CXSACTIVEREQ and its check bit a clock apart on every edge,   large, small
+                       both orders seen on every port, idle deactivation. No
+                       control error, no quarantine, delivery exact
+credit_activate        Every egress held in STOP by egr_deact_req while one-flit     large, small
+                       packets wait, then released with 1 to 15 grants in ACTIVATE
+                       and none after CXSACTIVEACK. Each egress sends exactly as
+                       many flits as it was granted in ACTIVATE
+deact_inflight         Upstream leaves RUN inside packets, sends on in DEACTIVATE    large, small
+                       and returns its credits slowly. Flits in DEACTIVATE seen on
+                       every port, CXSACTIVEACK never falls with credits out, no
+                       control error or drop, delivery exact
+egr_deact              egr_deact_req and then a held CXSDEACTHINT on every egress    large, small
+                       of one die at a time under group traffic, a grant racing
+                       into every DEACTIVATE. No group open when CXSACTIVEREQ
+                       falls, STOP with every credit back within 2,000 clocks, no
+                       request while held, no control error
+placement              Raw flits on an idle port: first START at slot 1, START bits  large, small
+                       not from bit 0, END with no packet open, each dropped with
+                       ING_PLACEMENT 1 and its starts in ING_DROPPED. Then a START
+                       inside an open packet of three CXS flits: the packet
+                       arrives as its first flit and one end-error slot with
+                       CXSLAST. ing_placement raised each time, traffic exact after
+cont_exhaust           Continuous-data mode, packets of three CXS flits with every   large, small
+                       far pool full, then groups of up to six packets spanning
+                       link flits under egress backpressure. No gap inside a group
+core_reset_ports       Core reset of die B in mid-traffic with its CXS agents        large, small
+                       driving requests, flits, returns, grants and CXSACTIVEACK.
+                       No grant, acknowledge, flit, request or return from die B,
+                       an APB write ends with PSLVERR and has no effect. In the
+                       first clock after, a grant on every egress (one
+                       EGR_CTRL_PARITY count, credit not used) and CXSACTIVEREQ on
+                       every ingress (no acknowledge before the link is up), and
+                       a read in the first PCLK cycle gives the reset value
+apb_reset_ports        APB reset of die A in mid-traffic with an access held         large, small
+                       through it: no PREADY in the reset, flits keep moving on
+                       every port, a read in the first PCLK cycle after gives the
+                       register value, the link stays in data mode
+=====================  ============================================================  ============
+
 12.4 Measurements
 =================
 

@@ -272,6 +272,9 @@ class snz_tb_port_tests;
     drv  = env.drv[d][p];
     held = new();
     snz_tb_log::info($sformatf("%s: die %s ingress %0d", label, die_name[d], p));
+
+    // Port in RUN and idle, so the upstream holds the credits granted
+    drv.pkt_limit = drv.generated + 2;
     quiet_stream(env, d, p, 200000, label);
     quiet_stream(env, 1 - d, p, 200000, label);
     env.clocks(200);
@@ -280,6 +283,11 @@ class snz_tb_port_tests;
     far_packets = env.emon[1-d][p].packets;
 
     // One bad check bit
+    snz_tb_log::check(env.ing_vif[d][p].activeack === 1'b1 && drv.credits != 0,
+                      $sformatf("%s: die %s ingress %0d not in RUN with credits before the error", label, die_name[d], p));
+    snz_tb_log::info($sformatf("%s: upstream holds %0d credit(s), CXSACTIVEREQ %0d, CXSACTIVEACK %0d, CXSDEACTHINT %0d",
+                               label, drv.credits, env.ing_vif[d][p].activereq, env.ing_vif[d][p].activeack,
+                               env.ing_vif[d][p].deacthint));
     env.imon[d][p].parity_action = 1'b1;
     drv.ignore_hint = 1'b1;
     case (kind)
@@ -338,6 +346,10 @@ class snz_tb_port_tests;
     env.imon[d][p].sink          = env.model;
     env.imon[d][p].parity_action = 1'b0;
     drv.dropped                 += held.got.size();
+
+    // Packets dropped as the specification requires make this a loss event,
+    // so the delivered count is checked by the model alone
+    env.model.loss_events++;
     env.write_reg(d, PORT_CTRL, (32'h1 << p) | (32'h10 << p));
     start_cycle = snz_tb_cycle;
     while (env.ing_vif[d][p].deacthint && snz_tb_cycle - start_cycle < 200) env.clocks(1);
@@ -357,12 +369,15 @@ class snz_tb_port_tests;
   endtask
 
   static task parity_ing_ctrl(snz_tb_env env);
-    string names [3] = '{"parity_ing_ctrl CXSVALIDCHK", "parity_ing_ctrl CXSCRDRTNCHK",
-                         "parity_ing_ctrl CXSACTIVEREQCHK held"};
     env.bring_up();
     env.traffic(16, 256, 2, 20, 8);
     env.add_packets(64'd1_000_000_000);
-    for (int k = 0; k < 3; k++) ing_quarantine(env, k % 2, k % env.cfg.ports, k, names[k]);
+    for (int k = 0; k < 3; k++) begin
+      string label;
+      label = k == 0 ? "parity_ing_ctrl CXSVALIDCHK" : k == 1 ? "parity_ing_ctrl CXSCRDRTNCHK"
+                                                               : "parity_ing_ctrl CXSACTIVEREQCHK held";
+      ing_quarantine(env, k % 2, k % env.cfg.ports, k, label);
+    end
     env.clocks(3000);
     env.stop_traffic();
     env.drain(400000);
@@ -434,12 +449,15 @@ class snz_tb_port_tests;
   endtask
 
   static task parity_egr_ctrl(snz_tb_env env);
-    string names [3] = '{"parity_egr_ctrl CXSCRDGNTCHK", "parity_egr_ctrl CXSACTIVEACKCHK",
-                         "parity_egr_ctrl CXSDEACTHINTCHK"};
     env.bring_up();
     env.traffic(16, 256, 2, 20, 8);
     env.add_packets(64'd1_000_000_000);
-    for (int k = 0; k < 3; k++) egr_quarantine(env, k % 2, k % env.cfg.ports, k, names[k]);
+    for (int k = 0; k < 3; k++) begin
+      string label;
+      label = k == 0 ? "parity_egr_ctrl CXSCRDGNTCHK" : k == 1 ? "parity_egr_ctrl CXSACTIVEACKCHK"
+                                                                : "parity_egr_ctrl CXSDEACTHINTCHK";
+      egr_quarantine(env, k % 2, k % env.cfg.ports, k, label);
+    end
     env.clocks(3000);
     env.stop_traffic();
     env.drain(400000);
@@ -728,7 +746,6 @@ class snz_tb_port_tests;
   endfunction
 
   static task placement(snz_tb_env env);
-    string       names [3] = '{"first START at slot 1", "START bits not from bit 0", "END with no packet open"};
     snz_tb_cfg   cfg;
     longint      ing_base [5];
     longint      egr_base [2];
@@ -748,6 +765,7 @@ class snz_tb_port_tests;
       bit [35:0]   cntl;
       bit [511:0]  data;
       int unsigned starts;
+      string       what;
       longint      sent0;
       longint      start_cycle;
       p = c % cfg.ports;
@@ -762,17 +780,20 @@ class snz_tb_port_tests;
           cntl[cfg.end_pos(0)] = 1'b1;
           cntl = cntl_field(env, cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w, 7);
           starts = 1;
+          what   = "first START at slot 1";
         end
         1: begin
           cntl[cfg.start_pos(1)] = 1'b1;
           cntl[cfg.end_pos(0)]   = 1'b1;
           cntl = cntl_field(env, cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w, 3);
           starts = 1;
+          what   = "START bits not from bit 0";
         end
         default: begin
           cntl[cfg.end_pos(0)] = 1'b1;
           cntl = cntl_field(env, cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w, 3);
           starts = 0;
+          what   = "END with no packet open";
         end
       endcase
       sent0 = env.drv[d][p].raw_sent;
@@ -785,8 +806,8 @@ class snz_tb_port_tests;
       env.clocks(100);
       ing_delta = '{starts, 0, 0, 1, 0};
       egr_delta = '{0, 0};
-      expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, {"placement, ", names[c]});
-      expect_irq(env, d, 16 + p, {"placement, ", names[c]});
+      expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, {"placement, ", what});
+      expect_irq(env, d, 16 + p, {"placement, ", what});
       env.drv[d][p].pkt_limit = env.drv[d][p].generated + 40;
       env.model.last_progress = snz_tb_cycle;
     end
@@ -852,6 +873,7 @@ class snz_tb_port_tests;
                           $sformatf("placement: packet open at the violation arrived as %s, expected its first %0d bytes and one end-error slot with CXSLAST",
                                     got.describe(), sent.data.size()));
       end
+      env.model.loss_events++;
       env.lmon[d].model     = saved;
       env.emon[1-d][p].sink = env.sb;
       drv.hold_mid          = 1'b0;
