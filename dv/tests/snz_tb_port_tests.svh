@@ -448,6 +448,63 @@ class snz_tb_port_tests;
     env.model.last_progress = snz_tb_cycle;
   endtask
 
+  // The same error in mid-traffic: the packet left open on the pins and
+  // every packet that starts in a discarded flit are lost and counted in
+  // EGR_CLOSED, and the stream resumes at a packet start after the clear
+  static task egr_quarantine_busy(snz_tb_env env, int unsigned d, int unsigned p, string label);
+    snz_tb_cxs_responder rsp;
+    longint              ing_base [5];
+    longint              egr_base [2];
+    longint              ing [5];
+    longint              egr [2];
+    longint              lost0;
+    longint              lost;
+    longint              start_cycle;
+
+    rsp = env.rsp[d][p];
+    snz_tb_log::info($sformatf("%s: die %s egress %0d", label, die_name[d], p));
+    read_counts(env, d, p, ing_base, egr_base);
+    env.drv[1-d][p].len_min = 4 * env.cfg.cxs_bytes;
+    env.drv[1-d][p].len_max = 512;
+    env.drv[1-d][p].gap_pct = 0;
+    env.drv[1-d][p].pkt_limit = env.drv[1-d][p].generated + 64'd1_000_000;
+    start_cycle = snz_tb_cycle;
+    while (!(env.emon[d][p].cur != null && env.egr_vif[d][p].valid) && snz_tb_cycle - start_cycle < 20000) env.clocks(1);
+    snz_tb_log::check(env.emon[d][p].cur != null, $sformatf("%s: no packet open at the egress", label));
+
+    // Every packet of the stream not yet delivered may be lost
+    lost0 = env.model.lost_total(1 - d, p);
+    foreach (env.model.egress_q[1-d][p][i]) env.model.egress_q[1-d][p][i].at_risk = 1'b1;
+    env.model.loss_events++;
+    rsp.flip_crdgntchk = 1'b1;
+    wait_egress_state(env, d, p, 1'b0, 3000, {label, ", egress left RUN"});
+
+    // Upstream of the port to STOP, the attached receiver reset with the clear
+    env.drv[d][p].hold_stop = 1'b1;
+    env.drv[1-d][p].pkt_limit = env.drv[1-d][p].generated;
+    wait_ingress_stop(env, d, p, 3000, label);
+    env.write_reg(d, PORT_CTRL, 32'h10 << p);
+    env.emon[d][p].cur = null;
+    rsp.group_open     = 1'b0;
+    wait_egress_state(env, d, p, 1'b1, 2000, {label, " after the clear"});
+    env.drv[d][p].hold_stop = 1'b0;
+    env.drv[1-d][p].len_min = 16;
+    env.drv[1-d][p].len_max = 256;
+    env.drv[1-d][p].pkt_limit = env.drv[1-d][p].generated + 30;
+    quiet_stream(env, 1 - d, p, 200000, label);
+    env.clocks(200);
+    read_counts(env, d, p, ing, egr);
+    lost = env.model.lost_total(1 - d, p) - lost0;
+    $display("MEASURE %s die %s egress %0d: %0d packet(s) lost, EGR_CLOSED rose by %0d, EGR_CTRL_PARITY by %0d",
+             label, die_name[d], p, lost, egr[CLOSED] - egr_base[CLOSED], egr[EGR_CTRL] - egr_base[EGR_CTRL]);
+    snz_tb_log::check(lost >= 1 && egr[CLOSED] - egr_base[CLOSED] == lost && egr[EGR_CTRL] - egr_base[EGR_CTRL] == 1,
+                      $sformatf("%s: die %s egress %0d lost %0d packet(s), EGR_CLOSED rose by %0d and EGR_CTRL_PARITY by %0d, expected the loss and 1",
+                                label, die_name[d], p, lost, egr[CLOSED] - egr_base[CLOSED],
+                                egr[EGR_CTRL] - egr_base[EGR_CTRL]));
+    expect_irq(env, d, 24 + p, label);
+    env.drv[d][p].pkt_limit = env.drv[d][p].generated + 30;
+  endtask
+
   static task parity_egr_ctrl(snz_tb_env env);
     env.bring_up();
     env.traffic(16, 256, 2, 20, 8);
@@ -458,6 +515,7 @@ class snz_tb_port_tests;
                                                                 : "parity_egr_ctrl CXSDEACTHINTCHK";
       egr_quarantine(env, k % 2, k % env.cfg.ports, k, label);
     end
+    egr_quarantine_busy(env, 1, env.cfg.ports - 1, "parity_egr_ctrl CXSCRDGNTCHK in traffic");
     env.clocks(3000);
     env.stop_traffic();
     env.drain(400000);
