@@ -328,7 +328,9 @@ parity_egr_ctrl        CXSCRDGNTCHK, CXSACTIVEACKCHK and CXSDEACTHINTCHK inverte
                        for one clock on an idle egress. The port leaves RUN with
                        every credit back, does not request or send while its
                        stream fills, EGR_CTRL_PARITY 1, egr_quarantine raised.
-                       After the clear the held packets are delivered exactly
+                       After the clear the held packets are delivered exactly.
+                       Then CXSCRDGNTCHK inverted with a packet open on the pins:
+                       EGR_CLOSED rises by the packets lost, traffic resumes
 req_skew               CXSACTIVEREQ and its check bit a clock apart on every edge,   large, small
                        both orders seen on every port, idle deactivation. No
                        control error, no quarantine, delivery exact

@@ -275,6 +275,10 @@ class snz_tb_port_tests;
 
     // Port in RUN and idle, so the upstream holds the credits granted
     drv.pkt_limit = drv.generated + 2;
+    start_cycle   = snz_tb_cycle;
+    while (!(env.ing_vif[d][p].activeack && drv.generated >= drv.pkt_limit) && snz_tb_cycle - start_cycle < 20000) begin
+      env.clocks(1);
+    end
     quiet_stream(env, d, p, 200000, label);
     quiet_stream(env, 1 - d, p, 200000, label);
     env.clocks(200);
