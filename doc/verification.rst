@@ -353,6 +353,10 @@ placement              Raw flits on an idle port: first START at slot 1, START b
                        inside an open packet of three CXS flits: the packet
                        arrives as its first flit and one end-error slot with
                        CXSLAST. ing_placement raised each time, traffic exact after
+no_credit              A raw flit with two packets and then a CXSCRDRTN sent in      large, small
+                       STOP on one ingress of each die. ING_CTRL_PARITY 2 and
+                       ING_DROPPED 2, no quarantine, CXSDEACTHINT low, nothing at
+                       the far egress, traffic exact afterwards
 cont_exhaust           Continuous-data mode, packets of three CXS flits with every   large, small
                        far pool full, then groups of up to six packets spanning
                        link flits under egress backpressure. No gap inside a group

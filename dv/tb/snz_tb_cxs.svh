@@ -98,6 +98,10 @@ class snz_tb_cxs_driver;
   bit [35:0]            raw_cntl [$];
   longint               raw_sent;
 
+  // A raw flit or one CXSCRDRTN sent in STOP, where no credit is held
+  bit                   raw_in_stop;
+  bit                   return_in_stop;
+
   // Pins driven in reset, and CXSACTIVEREQ raised in the first clock after
   bit                   drive_in_reset;
   bit                   req_at_reset_end;
@@ -438,6 +442,16 @@ class snz_tb_cxs_driver;
           credits--;
           returns_sent++;
         end
+      end else if (!req && !ack && raw_in_stop && raw_data.size() != 0) begin
+        data  = raw_data.pop_front();
+        cntl  = raw_cntl.pop_front();
+        last  = 1'b0;
+        valid = 1'b1;
+        raw   = 1'b1;
+        raw_sent++;
+      end else if (!req && !ack && return_in_stop) begin
+        rtn            = 1'b1;
+        return_in_stop = 1'b0;
       end else if (!req && !ack) begin
         if (!hint && !hold_stop && has_work()) begin
           req = 1'b1;

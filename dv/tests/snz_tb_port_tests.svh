@@ -957,6 +957,84 @@ class snz_tb_port_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // A flit and a credit return in STOP find no credit: each is ignored and
+  // counted as a control error, the flit's starts as dropped packets, and
+  // the port is not quarantined
+  // ---------------------------------------------------------------------------
+  static task no_credit(snz_tb_env env);
+    longint ing_base [5];
+    longint egr_base [2];
+    longint ing_delta [5];
+    longint egr_delta [2];
+    longint start_cycle;
+    longint far_packets;
+    env.bring_up();
+    env.traffic(16, 256, 2, 20, 8);
+    env.add_packets(64'd1_000_000_000);
+    env.clocks(2000);
+    for (int d = 0; d < 2; d++) begin
+      int unsigned p;
+      bit [35:0]   cntl;
+      bit [511:0]  data;
+      int unsigned ing_state;
+      int unsigned egr_state;
+      bit          ing_q;
+      bit          egr_q;
+      longint      sent0;
+      snz_tb_cxs_driver drv;
+      p   = (d + 1) % env.cfg.ports;
+      drv = env.drv[d][p];
+      quiet_stream(env, d, p, 200000, "no_credit");
+      drv.hold_stop = 1'b1;
+      wait_ingress_stop(env, d, p, 3000, "no_credit");
+      env.clocks(20);
+      read_counts(env, d, p, ing_base, egr_base);
+      far_packets = env.emon[1-d][p].packets;
+
+      // Two whole packets in one flit
+      cntl = '0;
+      for (int i = 0; i < 16; i++) data[32*i+:32] = env.rng.next();
+      cntl[env.cfg.start_pos(0)] = 1'b1;
+      cntl[env.cfg.start_pos(1)] = 1'b1;
+      cntl = cntl_field(env, cntl, env.cfg.start_ptr_pos(1), env.cfg.start_ptr_w, 1);
+      cntl[env.cfg.end_pos(0)] = 1'b1;
+      cntl[env.cfg.end_pos(1)] = 1'b1;
+      cntl = cntl_field(env, cntl, env.cfg.end_ptr_pos(0), env.cfg.end_ptr_w, 3);
+      cntl = cntl_field(env, cntl, env.cfg.end_ptr_pos(1), env.cfg.end_ptr_w, 7);
+      sent0           = drv.raw_sent;
+      drv.raw_in_stop = 1'b1;
+      drv.raw_data.push_back(data);
+      drv.raw_cntl.push_back(cntl);
+      start_cycle = snz_tb_cycle;
+      while (drv.raw_sent == sent0 && snz_tb_cycle - start_cycle < 200) env.clocks(1);
+      drv.raw_in_stop = 1'b0;
+      env.clocks(10);
+      drv.return_in_stop = 1'b1;
+      env.clocks(200);
+      snz_tb_log::check(drv.raw_sent != sent0 && !drv.return_in_stop,
+                        $sformatf("no_credit: die %s ingress %0d did not send the flit and the return in STOP",
+                                  die_name[d], p));
+      ing_delta = '{2, 0, 2, 0, 0};
+      egr_delta = '{0, 0};
+      expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, "no_credit");
+      port_status(env, d, p, ing_state, egr_state, ing_q, egr_q);
+      snz_tb_log::check(ing_state == 0 && !ing_q && env.ing_vif[d][p].deacthint === 1'b0,
+                        $sformatf("no_credit: die %s ingress %0d state %0d, quarantined %0d, CXSDEACTHINT %0d after a flit and a return in STOP",
+                                  die_name[d], p, ing_state, ing_q, env.ing_vif[d][p].deacthint));
+      snz_tb_log::check(env.emon[1-d][p].packets == far_packets,
+                        $sformatf("no_credit: a packet of the flit sent in STOP reached die %s", die_name[1-d]));
+      expect_no_irq(env, d, 8 + p, "no_credit");
+      drv.hold_stop = 1'b0;
+      drv.pkt_limit = drv.generated + 40;
+      env.model.last_progress = snz_tb_cycle;
+    end
+    env.clocks(3000);
+    env.stop_traffic();
+    env.drain(300000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Continuous-data mode with far pools full: packets of three CXS flits,
   // then groups spanning link flits under egress backpressure
   // ---------------------------------------------------------------------------
@@ -1204,6 +1282,7 @@ class snz_tb_port_tests;
       "deact_inflight":   deact_inflight(env);
       "egr_deact":        egr_deact(env);
       "placement":        placement(env);
+      "no_credit":        no_credit(env);
       "cont_exhaust":     cont_exhaust(env);
       "core_reset_ports": core_reset_ports(env);
       "apb_reset_ports":  apb_reset_ports(env);
