@@ -16,6 +16,15 @@ The failing tests are listed below.
 Item                                            Reason
 ==============================================  ==========================================================================
 None known                                      Every test in make test passed in the last full run of the suite.
+no_credit (large, small)                        A flit and a return in STOP are counted in ING_CTRL_PARITY as specified,
+                                                but they also set the ing_quarantine bit of IRQ_STATUS although the port
+                                                is not quarantined. Section 6.5 sets that bit on quarantine entry only,
+                                                while section 2.4.8 raises a matching interrupt for every error, so the
+                                                specification is ambiguous. Seen in the small build only.
+parity_egr_ctrl (large, small)                  The mid-traffic case reset the egress monitor only after the quarantine
+                                                clear, when the port could already be sending again, and then saw
+                                                EGR_CLOSED rise by 1 with 2 packets lost. The test now resets the monitor
+                                                before the clear and has not been run again, so the count is unconfirmed.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
