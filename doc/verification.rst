@@ -293,6 +293,83 @@ retrain_traffic        LINK_CTRL retrain_req under saturation from die A, from d
 The activation tests A1 to A8 of the protocol models are written for unit
 testbenches of the ingress and egress and are not part of this suite.
 
+12.3.1 Register, counter and interrupt tests
+--------------------------------------------
+
+The register tests are listed in ``dv/tests/regs_tests.txt``. Their expected
+values come from the register map of section 6, whose reset values and
+access types are typed into ``dv/tests/cases/registers.txt``, and from the
+lane monitors, which count on the wire the flits, NAKs, replays and corrupted
+flits that each counter sees. The port counters are predicted from the flits
+that the test drives itself on the ingress pins of die A, with one fault per
+flit, while the CXS driver, monitor and scoreboard of that stream stand
+aside. Where the specification does not fix a count, the test checks the
+bound it gives, as noted in the table.
+
+=====================  ============================================================  ============
+Test                   Stimulus and purpose                                          Builds
+=====================  ============================================================  ============
+reg_reset              Every register after reset with the PHY not ready, against    large, small
+                       the reset table. Every RO register written (PSLVERR, value
+                       kept), every RW register written with all ones, zero and
+                       four random values under random PSTRB (fields not listed
+                       read zero), W1C and counter writes. 24 unmapped and
+                       misaligned addresses read and written (PSLVERR, no
+                       register changed). Reads and writes in a core reset
+                       (PSLVERR, no effect), an access in the first PCLK cycle
+                       after a core reset and after an APB reset (no PSLVERR,
+                       write takes effect, core registers kept)
+reg_link_counters      Idle flits corrupted each way, then three single data flits   large, small
+                       each way under saturation, a register retrain, and a second
+                       retrain after which every flit A->B is corrupted until data
+                       has been sent. CRC_ERRORS, NAKS_SENT, NAKS_RECEIVED and
+                       REPLAYS equal the lane monitor counts, SEQ_ERRORS is 0 and
+                       then exactly 1 (the first good flit after the retrain is an
+                       idle flit ahead), corrupted flits before that first good
+                       flit are not counted, RETRAINS 1 and 2, LINK_DOWNS and
+                       REPLAY_TIMEOUTS 0. DUPLICATES is 0 before the first retrain
+                       and at most the flits replayed after it. crc_error and
+                       retrain causes, W1C, and every counter cleared by one write
+reg_replay_timeout     REPLAY_TIMEOUT of die A set to 64 clocks, bursts from A.      large, small
+                       REPLAY_TIMEOUTS equals REPLAYS equals the replays on the
+                       lanes, DUPLICATES of B equals the flits replayed, no NAK,
+                       no CRC or sequence error, replay_timeout cause on A only
+reg_link_down          LINK_CTRL link_enable cleared on die A in ACTIVE: state      large, small
+                       DISABLED, link_down cause but LINK_DOWNS 0, then link_up
+                       again. Core reset of die B: LINK_DOWNS of A is 1, die B's
+                       counters 0 and its IRQ_STATUS holds link_up alone
+reg_lane_errors        One to six receive words broken on six random lanes each     large, small
+                       way during the first PRBS step (spares included), and nine
+                       on one data lane A->B. LANE_ERRORS per lane equal the words
+                       broken, the lane over 7 is in PRBS_FAIL, RX_FAIL_MAP and the
+                       far TX_FAIL_MAP and is not used. Counts kept through traffic
+                       and cleared with the maps by a clean retrain
+reg_port_counters      On every ingress port of die A in turn: a flit in STOP,       large, small
+                       parity errors on CXSDATA, CXSCNTL, CXSPRCLTYPE and CXSLAST,
+                       a packet placed in slot 1, a group ended at 32 slots on a
+                       packet end and one inside a 40-slot packet (cut and closed
+                       at the far egress), CXSVALID parity (quarantine, a flit
+                       dropped in it, quarantine_clear, PORT_STATUS), and CXSCRDGNT
+                       parity at the far egress. Every port counter of both dies
+                       after each step, so a count on the wrong port fails, each
+                       port cause with o_irq, IRQ_ENABLE and W1C
+reg_meet               A W1C of ing_data_parity with its source moved from two      large, small
+                       clocks before to two after the clearing clock, placed by the
+                       delays of o_irq, which follows both registers by one clock.
+                       The bit must stay set from the clearing clock on, with no
+                       dip of o_irq in that clock. A clear and a read of
+                       ING_DATA_PARITY swept against the event: one step each, and
+                       the last event offset that a read shows is the last one
+                       that a clear removes or the next, so a clear keeps the
+                       event of its own clock
+=====================  ============================================================  ============
+
+The clock in which a counter takes an event is not visible at the pins, so
+reg_meet ties a counter clear to a counter read of the same PCLK phase rather
+than to the event itself. A trial whose PCLK phase moves between the probe
+accesses before and after it is not judged. The outcome of a read in the
+clock of an event is not given in section 2.7, and the test accepts either.
+
 12.4 Measurements
 =================
 
