@@ -1378,6 +1378,7 @@ class snz_tb_reg_tests;
     snz_tb_log::check(first_kept != 99 && (last_seen == first_kept - 1 || last_seen == first_kept),
                       $sformatf("reg_meet: a clear keeps events from offset %0d but a read shows them up to %0d, so the clear does not keep the event of its own clock",
                                 first_kept, last_seen));
+    env.clocks(2000);
     env.final_checks();
   endtask
 
