@@ -209,7 +209,7 @@ class snz_tb_reg_tests;
 
   static function bit [31:0] irq_bits(snz_tb_env env);
     bit [31:0] mask;
-    mask = 32'h0000_003F;
+    mask = 32'h0000_007F;
     for (int p = 0; p < env.cfg.ports; p++) mask |= 32'h0111_1100 << p;
     return mask;
   endfunction
