@@ -334,17 +334,20 @@ reg_replay_timeout     REPLAY_TIMEOUT of die A set to 64 clocks, bursts from A. 
                        REPLAY_TIMEOUTS equals REPLAYS equals the replays on the
                        lanes, DUPLICATES of B equals the flits replayed, no NAK,
                        no CRC or sequence error, replay_timeout cause on A only
-reg_link_down          LINK_CTRL link_enable cleared on die A in ACTIVE: state      large, small
+reg_link_down          LINK_CTRL link_enable cleared on die A in ACTIVE: state       large, small
                        DISABLED, link_down cause but LINK_DOWNS 0, then link_up
-                       again. Core reset of die B: LINK_DOWNS of A is 1, die B's
-                       counters 0 and its IRQ_STATUS holds link_up alone
-reg_lane_errors        One to six receive words broken on six random lanes each     large, small
+                       again. Core reset of die B: LINK_DOWNS of A is 1 and
+                       crc_error set on A exactly when its CRC_ERRORS counted
+                       flits cut by the reset, die B's counters 0 and its
+                       IRQ_STATUS holds link_up alone
+reg_lane_errors        One to six receive words broken on six random lanes each      large, small
                        way during the first PRBS step (spares included), and nine
                        on one data lane A->B. LANE_ERRORS per lane equal the words
                        broken, the lane over 7 is in PRBS_FAIL, RX_FAIL_MAP and the
                        far TX_FAIL_MAP and is not used. Counts kept through traffic
                        and cleared with the maps by a clean retrain
-reg_port_counters      On every ingress port of die A in turn: a flit in STOP,       large, small
+reg_port_counters      On every ingress port of die A in turn: a flit in STOP (two   large, small
+                       packets dropped, one control error in ING_CTRL_PARITY),
                        parity errors on CXSDATA, CXSCNTL, CXSPRCLTYPE and CXSLAST,
                        a packet placed in slot 1, a group ended at 32 slots on a
                        packet end and one inside a 40-slot packet (cut and closed
@@ -353,7 +356,7 @@ reg_port_counters      On every ingress port of die A in turn: a flit in STOP,  
                        parity at the far egress. Every port counter of both dies
                        after each step, so a count on the wrong port fails, each
                        port cause with o_irq, IRQ_ENABLE and W1C
-reg_meet               A W1C of ing_data_parity with its source moved from two      large, small
+reg_meet               A W1C of ing_data_parity with its source moved from two       large, small
                        clocks before to two after the clearing clock, placed by the
                        delays of o_irq, which follows both registers by one clock.
                        The bit must stay set from the clearing clock on, with no
