@@ -207,6 +207,14 @@ class snz_tb_reg_tests;
     return {12'b0, 4'(env.cfg.spare_lanes), 8'(env.cfg.data_lanes), 4'(env.cfg.ports), 3'b0, env.cfg.is_small};
   endfunction
 
+  // PRBS_FAIL[n] before the first PRBS step: every physical lane failing
+  static function bit [31:0] lane_bits(snz_tb_env env, int unsigned n);
+    bit [95:0] lanes;
+    lanes = '0;
+    for (int l = 0; l < int'(env.cfg.phys_lanes); l++) lanes[l] = 1'b1;
+    return lanes[32*n+:32];
+  endfunction
+
   static function bit [31:0] irq_bits(snz_tb_env env);
     bit [31:0] mask;
     mask = 32'h0000_007F;
@@ -269,6 +277,7 @@ class snz_tb_reg_tests;
       map_addr.push_back(addr);
       map_access.push_back(access);
       if (reset_text == "build") value = build_value(env);
+      else if (reset_text == "lanes") value = lane_bits(env, (addr - 12'h080) / 4);
       else void'($sscanf(reset_text, "%h", value));
       map_reset.push_back(value);
       if (fields_text == "irq") value = irq_bits(env);
@@ -1310,8 +1319,8 @@ class snz_tb_reg_tests;
     // a probe just after gives the same delay.
     // A clear keeps the events from offset first_kept on, and a read shows
     // those up to last_seen. Both are performed in the same clock for the
-    // same PCLK phase, so last_seen is first_kept - 1, or first_kept if a read
-    // in the clock of an event returns the new value.
+    // same PCLK phase, and a read in the clock of an event returns the value
+    // before it, so last_seen is first_kept - 1.
     first_kept = 99;
     last_seen  = 99;
     for (int kind = 0; kind < 2; kind++) begin
@@ -1375,8 +1384,8 @@ class snz_tb_reg_tests;
     end
     $display("MEASURE reg_meet: a counter clear keeps an event from offset %0d, a read shows it up to offset %0d",
              first_kept, last_seen);
-    snz_tb_log::check(first_kept != 99 && (last_seen == first_kept - 1 || last_seen == first_kept),
-                      $sformatf("reg_meet: a clear keeps events from offset %0d but a read shows them up to %0d, so the clear does not keep the event of its own clock",
+    snz_tb_log::check(first_kept != 99 && last_seen == first_kept - 1,
+                      $sformatf("reg_meet: a clear keeps events from offset %0d but a read shows them up to %0d",
                                 first_kept, last_seen));
     env.clocks(2000);
     env.final_checks();
