@@ -15,15 +15,13 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-reg_reset (large, small)                        PRBS_FAIL reads one bit per lane of the build after reset (0xFFFFFFFF,
-                                                0xFFFFFFFF, 0x0000000F in the large build), where the register map gives
-                                                0. The lane unit (section 7.6.6) gives ones before the first PRBS step,
-                                                so the two sections disagree. The bad-flit registers BAD_FLIT_THRESHOLD,
-                                                BAD_FLIT_RUNS and interrupt bit 6 are in the reset table and fail until
-                                                the link health feature is merged.
+reg_reset (large, small)                        The reset table holds BAD_FLIT_THRESHOLD, BAD_FLIT_RUNS and interrupt bit
+                                                6 of the link health feature, and PRBS_FAIL with one bit per lane of the
+                                                build. Without the register block of that feature the first three end
+                                                with PSLVERR or read 0.
 reg_port_counters (large, small)                A flit in STOP, a control error without quarantine, sets ing_quarantine
                                                 (IRQ_STATUS bit 8+p), which section 6.5 keeps for quarantine entry. The
-                                                ingress raises one event for both (section 10.3, credit error counter).
+                                                fix comes with the register block of the link health feature.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
@@ -79,9 +77,7 @@ Top-level port tests                            Parity errors on every CXS signa
                                                 yet by top-level tests.
 Top-level register tests                        The fatal interrupt cause (bit 3) is not raised at the top level, because
                                                 the lanes cannot deliver a flit with a good CRC and a slot count above
-                                                14. The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached. The
-                                                outcome of a counter read in the clock of an event is not specified, so
-                                                reg_meet accepts either value.
+                                                14. The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
 ==============================================  ==========================================================================
 
 10.4 Weaknesses

@@ -363,15 +363,16 @@ reg_meet               A W1C of ing_data_parity with its source moved from two  
                        dip of o_irq in that clock. A clear and a read of
                        ING_DATA_PARITY swept against the event: one step each, and
                        the last event offset that a read shows is the last one
-                       that a clear removes or the next, so a clear keeps the
-                       event of its own clock
+                       that a clear removes
 =====================  ============================================================  ============
 
 The clock in which a counter takes an event is not visible at the pins, so
 reg_meet ties a counter clear to a counter read of the same PCLK phase rather
 than to the event itself. A trial whose PCLK phase moves between the probe
-accesses before and after it is not judged. The outcome of a read in the
-clock of an event is not given in section 2.7, and the test accepts either.
+accesses before and after it is not judged. A read in the clock of an event
+returns the value before it (section 6.4), so a clear that lost the event of
+its own clock would leave one offset that neither the read shows nor the
+clear keeps.
 
 12.4 Measurements
 =================
