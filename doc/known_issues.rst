@@ -15,7 +15,6 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-None known                                      Every test in make test passed in the last full run of the suite.
 no_credit (large, small)                        A flit and a return in STOP are counted in ING_CTRL_PARITY as specified,
                                                 but they also set the ing_quarantine bit of IRQ_STATUS although the port
                                                 is not quarantined. Section 6.5 sets that bit on quarantine entry only,
@@ -25,6 +24,13 @@ parity_egr_ctrl (large, small)                  The mid-traffic case reset the e
                                                 clear, when the port could already be sending again, and then saw
                                                 EGR_CLOSED rise by 1 with 2 packets lost. The test now resets the monitor
                                                 before the clear and has not been run again, so the count is unconfirmed.
+reg_reset (large, small)                        The reset table holds BAD_FLIT_THRESHOLD, BAD_FLIT_RUNS and interrupt bit
+                                                6 of the link health feature, and PRBS_FAIL with one bit per lane of the
+                                                build. Without the register block of that feature the first three end
+                                                with PSLVERR or read 0.
+reg_port_counters (large, small)                A flit in STOP, a control error without quarantine, sets ing_quarantine
+                                                (IRQ_STATUS bit 8+p), which section 6.5 keeps for quarantine entry. The
+                                                fix comes with the register block of the link health feature.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
@@ -78,11 +84,9 @@ Top-level port tests                            Parity errors on every CXS signa
                                                 flits in flight, a continuous-data packet over three flits with remote
                                                 credits exhausted) are checked by the ingress and egress unit tests, not
                                                 yet by top-level tests.
-Top-level register tests                        The apb_regs test checks the reset values listed in
-                                                dv/tests/cases/registers.txt, the CRC-error and NAK counters, two
-                                                interrupt causes, W1C, strobes and counter clears. Every other counter and
-                                                cause, and an APB access that meets a counter update in the same clock,
-                                                are checked only in a unit-level bench that is not in the repository.
+Top-level register tests                        The fatal interrupt cause (bit 3) is not raised at the top level, because
+                                                the lanes cannot deliver a flit with a good CRC and a slot count above
+                                                14. The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
 ==============================================  ==========================================================================
 
 10.4 Weaknesses
