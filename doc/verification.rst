@@ -293,6 +293,54 @@ retrain_traffic        LINK_CTRL retrain_req under saturation from die A, from d
 The activation tests A1 to A8 of the protocol models are written for unit
 testbenches of the ingress and egress and are not part of this suite.
 
+12.3.1 Link health
+------------------
+
+The link health tests of section 4.6 are listed in
+``dv/tests/health_tests.txt``. A burst of bad flits is made by inverting bit 0
+of the first word of a flit on the first used lane in the PHY, on flit
+boundaries taken from the lane monitor, so the length of every burst is
+exact. A failing lane is stuck at 1, because a lane stuck at 0 leaves most
+idle flits intact. Every test ends with traffic on every stream and the
+scoreboard checks.
+
+==========================  =======================================================  ============
+Test                        Stimulus and purpose                                     Builds
+==========================  =======================================================  ============
+health_idle_stuck_lane      One used lane stuck on an idle link. One retrain, the    large, small
+                            spare in the lane maps on the wire and in TX_FAIL_MAP,
+                            RX_FAIL_MAP and PRBS_FAIL, BAD_FLIT_RUNS 1 at the
+                            receiver only, RETRAINS 1 and LINK_DOWNS 0 on both
+                            dies, bad_flit_run raising ``o_irq``, no further
+                            retrain, then traffic with no loss
+health_idle_all_lanes       Every lane of one direction stuck on an idle link. One   large, small
+                            retrain, then link down and training retried with no
+                            grant or flit for 20,000 clocks, BAD_FLIT_RUNS 1,
+                            link_down raising ``o_irq``. The link comes back with
+                            empty maps and full far pools when the lanes recover
+health_burst_short          A burst one flit short of the threshold each way, at     large, small
+                            the reset value A to B and a random written value
+                            (2 to 40) B to A. No retrain, link ACTIVE, RETRAINS and
+                            BAD_FLIT_RUNS unchanged, CRC_ERRORS counts the burst
+health_burst_good_flit      Two such bursts with one good flit between them, so      large, small
+                            the count restarts. No retrain
+health_burst_boundary       A burst exactly at the threshold each way. One retrain,  large, small
+                            BAD_FLIT_RUNS 1 at the receiver, maps unchanged
+health_lane_errors_active   Three bad PRBS words on one lane in training, then bit   large, small
+                            errors under traffic and a lane stuck with the rule off
+                            (threshold 0). LANE_ERRORS and PRBS_FAIL keep the
+                            training result in ACTIVE. Writing the threshold back
+                            starts one retrain, after which they show the stuck
+                            lane
+health_no_good_flit         TRAIN_TIMEOUT 6,000, a lane stuck from the first flit,   large, small
+                            so no bad flit is counted. Retrain 6,000 clocks into
+                            ACTIVE, CRC_ERRORS and BAD_FLIT_RUNS 0, spare mapped
+==========================  =======================================================  ============
+
+The multi-seed regression ``scripts/run_regress.sh`` runs every test of the
+lists with seeds 1 to 10 in both builds and summarizes the results against
+the known failures. It is not part of ``make test``.
+
 12.4 Measurements
 =================
 
@@ -379,10 +427,8 @@ The points below are not covered at the top level:
 * A link down is taken from CXSDEACTHINT on every ingress port, so a design
   that went down without asserting it would show as lost packets and
   session errors on the lanes rather than as a link down.
-* A link that is idle when every lane fails stays active, because no data
-  flit is outstanding to replay and nothing else starts a retrain. The link
-  down tests therefore break the lanes under traffic or with a retrain
-  request.
+* A lane stuck at 0 on an idle link is not tested. It corrupts only the idle
+  flits whose bits on that lane are not all zero.
 * CXSDEACTHINT and deactivation with flits still in flight, beyond the random
   hints of ``act_races``.
 * The no-progress count of the replay series is not visible at the ports, so
