@@ -517,9 +517,11 @@ class snz_tb_health_tests;
 
     // Bit errors under traffic
     for (int d = 0; d < 2; d++) breaks0[d] = env.lmon[d].data_breaks;
-    env.phy_errors(1000);
+    env.phy_errors(10000);
     env.traffic(4, 512, 2, 10, 8);
-    env.add_packets(env.cfg.is_small ? 100 : 200);
+    env.add_packets(64'd1_000_000_000);
+    env.clocks(env.cfg.is_small ? 20000 : 8000);
+    env.stop_traffic();
     env.drain(300000);
     env.phy_errors(0);
     env.clocks(2000);
@@ -527,7 +529,9 @@ class snz_tb_health_tests;
       env.read_reg(d, CRC_ERRORS, crc);
       $display("MEASURE %s die %s: %0d random bit errors into this die, CRC_ERRORS %0d", label, die_name(d),
                env.pif[1-d].errors_injected, crc);
-      snz_tb_log::check(crc != 0, $sformatf("%s: die %s CRC_ERRORS 0 after random bit errors", label, die_name(d)));
+      snz_tb_log::check(env.pif[1-d].errors_injected >= 10 && crc != 0,
+                        $sformatf("%s: die %s CRC_ERRORS %0d after %0d random bit errors", label, die_name(d), crc,
+                                  env.pif[1-d].errors_injected));
       snz_tb_log::check(env.lmon[d].data_breaks == breaks0[d],
                         $sformatf("%s %s: %0d retrain(s) under random bit errors", label, env.lmon[d].name,
                                   env.lmon[d].data_breaks - breaks0[d]));
