@@ -318,6 +318,11 @@ health_idle_all_lanes       Every lane of one direction stuck on an idle link. O
                             grant or flit for 20,000 clocks, BAD_FLIT_RUNS 1,
                             link_down raising ``o_irq``. The link comes back with
                             empty maps and full far pools when the lanes recover
+health_idle_stuck_zero      A lane that carries only payload slots stuck at 0 on an  large, small
+                            idle link. Idle flits pass, so no CRC error and no
+                            retrain in 2,048 flit cycles. Traffic then starts one
+                            retrain through the replays, the spare is mapped and
+                            nothing is lost
 health_burst_short          A burst one flit short of the threshold each way, at     large, small
                             the reset value A to B and a random written value
                             (2 to 40) B to A. No retrain, link ACTIVE, RETRAINS and
@@ -427,8 +432,6 @@ The points below are not covered at the top level:
 * A link down is taken from CXSDEACTHINT on every ingress port, so a design
   that went down without asserting it would show as lost packets and
   session errors on the lanes rather than as a link down.
-* A lane stuck at 0 on an idle link is not tested. It corrupts only the idle
-  flits whose bits on that lane are not all zero.
 * CXSDEACTHINT and deactivation with flits still in flight, beyond the random
   hints of ``act_races``.
 * The no-progress count of the replay series is not visible at the ports, so

@@ -376,6 +376,58 @@ class snz_tb_health_tests;
     for (int d = 0; d < 2; d++) snz_tb_tests::expect_map(env, d, failing[d], {label, " after traffic"});
   endtask
 
+  // A lane stuck at 0 that carries only payload slots in every beat (logical
+  // lanes 4 to 11 in both builds) leaves idle flits intact, so the idle link
+  // stays up with no CRC error. Traffic then fails on it, and the replays
+  // without progress start the retrain that maps it out.
+  static task health_idle_stuck_zero(snz_tb_env env);
+    int unsigned t;
+    int unsigned r;
+    int unsigned lane;
+    bit [67:0]   failing [2];
+    longint      breaks0 [2];
+    bit [31:0]   retrains0 [2];
+    bit [31:0]   downs0 [2];
+    bit [31:0]   runs0 [2];
+    bit [31:0]   crc0;
+    string       label;
+    env.bring_up();
+    t    = env.rng.range(0, 1);
+    r    = 1 - t;
+    lane = env.lmon[t].used[env.rng.range(4, 11)];
+    for (int d = 0; d < 2; d++) failing[d] = '0;
+    failing[t][lane] = 1'b1;
+    label = $sformatf("health_idle_stuck_zero lane %0d %s->%s", lane, die_name(t), die_name(r));
+    read_counts(env, retrains0, downs0, runs0);
+    env.read_reg(r, CRC_ERRORS, crc0);
+    env.pif[t].stuck[lane]       = 1'b1;
+    env.pif[t].stuck_value[lane] = 1'b0;
+    snz_tb_log::info($sformatf("%s: stuck at 0 on an idle link", label));
+    watch_steady(env, 4 * BAD_DEFAULT * env.cfg.beats, {label, " on the idle link"});
+    expect_reg(env, r, CRC_ERRORS, "CRC_ERRORS", crc0, {label, " on the idle link"});
+    for (int d = 0; d < 2; d++) begin
+      expect_reg(env, d, RETRAINS, "RETRAINS", retrains0[d], {label, " on the idle link"});
+      expect_reg(env, d, BAD_FLIT_RUNS, "BAD_FLIT_RUNS", runs0[d], {label, " on the idle link"});
+    end
+
+    // Traffic: one retrain, nothing lost
+    for (int d = 0; d < 2; d++) breaks0[d] = env.lmon[d].data_breaks;
+    env.traffic(4, 512, 2, 0, 0);
+    env.add_packets(env.cfg.is_small ? 100 : 200);
+    env.drain(300000);
+    for (int d = 0; d < 2; d++) begin
+      snz_tb_log::check(env.lmon[d].data_breaks == breaks0[d] + 1,
+                        $sformatf("%s %s: %0d retrain(s) under traffic, expected one", label, env.lmon[d].name,
+                                  env.lmon[d].data_breaks - breaks0[d]));
+      snz_tb_tests::expect_map(env, d, failing[d], label);
+      expect_active(env, d, label);
+      expect_reg(env, d, RETRAINS, "RETRAINS", retrains0[d] + 1, label);
+      expect_reg(env, d, LINK_DOWNS, "LINK_DOWNS", downs0[d], label);
+    end
+    snz_tb_tests::expect_map_regs(env, failing, label);
+    traffic_and_finish(env, label);
+  endtask
+
   // Every lane of direction t stuck at 1: the retrain finds more failing
   // lanes than spares and takes the link down. Training is retried until
   // the lanes recover.
@@ -645,6 +697,7 @@ class snz_tb_health_tests;
     case (name)
       "health_idle_stuck_lane": health_idle_stuck_lane(env);
       "health_idle_all_lanes":  health_idle_all_lanes(env);
+      "health_idle_stuck_zero": health_idle_stuck_zero(env);
       "health_burst_short":     health_burst_short(env);
       "health_burst_good_flit": health_burst_good_flit(env);
       "health_burst_boundary":  health_burst_boundary(env);
