@@ -481,8 +481,15 @@ class snz_tb_health_tests;
     env.wait_relink(300000, up);
     for (int d = 0; d < 2; d++) snz_tb_tests::expect_map(env, d, none[d], {label, " after the lanes recovered"});
     snz_tb_tests::expect_map_regs(env, none, {label, " after the lanes recovered"});
+
+    // Credit initialization ran again: every far pool fills up
+    env.traffic(4, 512, 2, 0, 0);
+    env.add_packets(64'd1_000_000_000);
     env.check_pool_refill(label, 20000);
-    traffic_and_finish(env, label);
+    env.clocks(2000);
+    env.stop_traffic();
+    env.drain(300000);
+    env.final_checks();
   endtask
 
   // ---------------------------------------------------------------------------
