@@ -58,10 +58,10 @@ Credit error counter                            Flits, returns and grants beyond
                                                 control-error event (the parity_ctrl field), so they also raise the
                                                 quarantine interrupt. A separate event field and counter are not built.
 Lane checks in DATA mode                        A lane that fails while the link is active is found only through CRC
-                                                errors. It is repaired by the retrain that replays without progress or a
-                                                register request start.
-Idle link with every lane failing               With no data flit outstanding nothing starts a retrain, so such a link
-                                                never goes down.
+                                                errors, by a bad-flit run or by replays without progress, and the retrain
+                                                that follows maps it out. A lane stuck at 0 that carries only payload bits
+                                                is not seen on an idle link, because idle flits carry zero payload slots,
+                                                so it is found only once traffic runs (test health_idle_stuck_zero).
 Link manager testbench                          The link manager has no unit testbench in the repository. Its behaviour is
                                                 covered by the top-level tests only.
 Top-level port tests                            Parity errors on every CXS signal, quarantine and its clear, and the CXS
