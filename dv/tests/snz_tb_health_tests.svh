@@ -334,7 +334,7 @@ class snz_tb_health_tests;
     bit [31:0]   runs0 [2];
     string       label;
     env.bring_up();
-    t    = env.rng.range(0, 1);
+    t    = env.cfg.seed % 2;
     r    = 1 - t;
     lane = env.lmon[t].used[env.rng.range(0, env.cfg.data_lanes - 1)];
     for (int d = 0; d < 2; d++) failing[d] = '0;
@@ -392,7 +392,7 @@ class snz_tb_health_tests;
     bit [31:0]   crc0;
     string       label;
     env.bring_up();
-    t    = env.rng.range(0, 1);
+    t    = env.cfg.seed % 2;
     r    = 1 - t;
     lane = env.lmon[t].used[env.rng.range(4, 11)];
     for (int d = 0; d < 2; d++) failing[d] = '0;
@@ -439,12 +439,13 @@ class snz_tb_health_tests;
     bit [31:0]   downs0 [2];
     bit [31:0]   runs0 [2];
     bit [31:0]   value;
+    longint      prbs0 [2];
     bit          down;
     bit          up;
     string       label;
     env.link_down_ok = 1'b1;
     env.bring_up();
-    t     = env.rng.range(0, 1);
+    t     = env.cfg.seed % 2;
     r     = 1 - t;
     label = $sformatf("health_idle_all_lanes %s->%s", die_name(t), die_name(r));
     for (int d = 0; d < 2; d++) none[d] = '0;
@@ -452,6 +453,7 @@ class snz_tb_health_tests;
     env.clocks(2000);
     read_counts(env, retrains0, downs0, runs0);
 
+    for (int d = 0; d < 2; d++) prbs0[d] = env.lmon[d].prbs_runs;
     env.pif[t].stuck       = '1;
     env.pif[t].stuck_value = '1;
     snz_tb_log::info($sformatf("%s: every lane stuck at 1 on an idle link", label));
@@ -464,8 +466,12 @@ class snz_tb_health_tests;
       snz_tb_log::check(value[5:4] == 2'b00, $sformatf("%s: die %s LINK_STATUS %08x with every lane failing", label,
                                                         die_name(d), value));
       env.read_reg(d, LINK_DOWNS, value);
-      snz_tb_log::check(value > downs0[d], $sformatf("%s: die %s LINK_DOWNS %0d, was %0d", label, die_name(d), value,
-                                                     downs0[d]));
+      snz_tb_log::check(value >= downs0[d] + 2,
+                        $sformatf("%s: die %s LINK_DOWNS %0d, was %0d, training not retried", label, die_name(d),
+                                  value, downs0[d]));
+      snz_tb_log::check(env.lmon[d].prbs_runs - prbs0[d] >= 2,
+                        $sformatf("%s %s: %0d PRBS step(s) while the lanes were stuck", label, env.lmon[d].name,
+                                  env.lmon[d].prbs_runs - prbs0[d]));
       expect_reg(env, d, RETRAINS, "RETRAINS", retrains0[d] + 1, label);
       expect_reg(env, d, BAD_FLIT_RUNS, "BAD_FLIT_RUNS", runs0[d] + 32'(d == r), label);
       expect_causes(env, d, IRQ_LINK_DOWN | IRQ_RETRAIN, 32'h0, label);
@@ -474,12 +480,20 @@ class snz_tb_health_tests;
     end
     expect_causes(env, r, IRQ_BAD_FLIT_RUN, 32'h0, label);
     expect_causes(env, t, 32'h0, IRQ_BAD_FLIT_RUN, label);
+    for (int d = 0; d < 2; d++) begin
+      env.write_reg(d, IRQ_STATUS, IRQ_LINK_UP);
+      expect_causes(env, d, 32'h0, IRQ_LINK_UP, {label, ", link_up cleared with the link down"});
+    end
 
     // Lanes recover
     env.pif[t].stuck       = '0;
     env.pif[t].stuck_value = '0;
     env.wait_relink(300000, up);
-    for (int d = 0; d < 2; d++) snz_tb_tests::expect_map(env, d, none[d], {label, " after the lanes recovered"});
+    for (int d = 0; d < 2; d++) begin
+      snz_tb_tests::expect_map(env, d, none[d], {label, " after the lanes recovered"});
+      expect_causes(env, d, IRQ_LINK_UP, 32'h0, {label, " after the lanes recovered"});
+      expect_active(env, d, {label, " after the lanes recovered"});
+    end
     snz_tb_tests::expect_map_regs(env, none, {label, " after the lanes recovered"});
 
     // Credit initialization ran again: every far pool fills up
@@ -547,7 +561,7 @@ class snz_tb_health_tests;
     bit [31:0]   crc0;
     bit [31:0]   crc;
     string       label;
-    t     = env.rng.range(0, 1);
+    t     = env.cfg.seed % 2;
     r     = 1 - t;
     noisy = env.rng.range(0, env.cfg.phys_lanes - 1);
     label = $sformatf("health_lane_errors_active %s->%s", die_name(t), die_name(r));
@@ -654,7 +668,7 @@ class snz_tb_health_tests;
     longint      start_cycle;
     longint      waited;
     string       label;
-    t     = env.rng.range(0, 1);
+    t     = env.cfg.seed % 2;
     r     = 1 - t;
     timeout_clocks = 6000;
     env.reset(1'b0);
