@@ -455,6 +455,59 @@ returns the value before it (section 6.4), so a clear that lost the event of
 its own clock would leave one offset that neither the read shows nor the
 clear keeps.
 
+12.3.3 Link health
+------------------
+
+The link health tests of section 4.6 are listed in
+``dv/tests/health_tests.txt``. A burst of bad flits is made by inverting bit 0
+of the first word of a flit on the first used lane in the PHY, on flit
+boundaries taken from the lane monitor, so the length of every burst is
+exact. A failing lane is stuck at 1, because a lane stuck at 0 leaves most
+idle flits intact. Every test ends with traffic on every stream and the
+scoreboard checks.
+
+==========================  =======================================================  ============
+Test                        Stimulus and purpose                                     Builds
+==========================  =======================================================  ============
+health_idle_stuck_lane      One used lane stuck on an idle link. One retrain, the    large, small
+                            spare in the lane maps on the wire and in TX_FAIL_MAP,
+                            RX_FAIL_MAP and PRBS_FAIL, BAD_FLIT_RUNS 1 at the
+                            receiver only, RETRAINS 1 and LINK_DOWNS 0 on both
+                            dies, bad_flit_run raising ``o_irq``, no further
+                            retrain, then traffic with no loss
+health_idle_all_lanes       Every lane of one direction stuck on an idle link. One   large, small
+                            retrain, then link down and training retried with no
+                            grant or flit for 20,000 clocks, BAD_FLIT_RUNS 1,
+                            link_down raising ``o_irq``. The link comes back with
+                            empty maps and full far pools when the lanes recover
+health_idle_stuck_zero      A lane that carries only payload slots stuck at 0 on an  large, small
+                            idle link. Idle flits pass, so no CRC error and no
+                            retrain in 2,048 flit cycles. Traffic then starts one
+                            retrain through the replays, the spare is mapped and
+                            nothing is lost
+health_burst_short          A burst one flit short of the threshold each way, at     large, small
+                            the reset value A to B and a random written value
+                            (2 to 40) B to A. No retrain, link ACTIVE, RETRAINS and
+                            BAD_FLIT_RUNS unchanged, CRC_ERRORS counts the burst
+health_burst_good_flit      Two such bursts with one good flit between them, so      large, small
+                            the count restarts. No retrain
+health_burst_boundary       A burst exactly at the threshold each way. One retrain,  large, small
+                            BAD_FLIT_RUNS 1 at the receiver, maps unchanged
+health_lane_errors_active   Three bad PRBS words on one lane in training, then bit   large, small
+                            errors under traffic and a lane stuck with the rule off
+                            (threshold 0). LANE_ERRORS and PRBS_FAIL keep the
+                            training result in ACTIVE. Writing the threshold back
+                            starts one retrain, after which they show the stuck
+                            lane
+health_no_good_flit         TRAIN_TIMEOUT 6,000, a lane stuck from the first flit,   large, small
+                            so no bad flit is counted. Retrain 6,000 clocks into
+                            ACTIVE, CRC_ERRORS and BAD_FLIT_RUNS 0, spare mapped
+==========================  =======================================================  ============
+
+The multi-seed regression ``scripts/run_regress.sh`` runs every test of the
+lists with seeds 1 to 10 in both builds and summarizes the results against
+the known failures. It is not part of ``make test``.
+
 12.4 Measurements
 =================
 
@@ -541,10 +594,6 @@ The points below are not covered at the top level:
 * A link down is taken from CXSDEACTHINT on every ingress port, so a design
   that went down without asserting it would show as lost packets and
   session errors on the lanes rather than as a link down.
-* A link that is idle when every lane fails stays active, because no data
-  flit is outstanding to replay and nothing else starts a retrain. The link
-  down tests therefore break the lanes under traffic or with a retrain
-  request.
 * CXSDEACTHINT and deactivation with flits still in flight, beyond the random
   hints of ``act_races``.
 * The no-progress count of the replay series is not visible at the ports, so
