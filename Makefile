@@ -25,7 +25,7 @@ VLINT      := rtl/lint/waivers.vlt
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link
 TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
-.PHONY: all lint elab test test-unit test-top model mutants clean
+.PHONY: all lint elab test test-unit test-top coverage regress model mutants clean
 
 all: lint elab test
 
@@ -43,9 +43,14 @@ lint-%:
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 
+# Yosys checks each distinct module for latches, conflicting or missing
+# drivers and loops. Verilator orders the whole design and fails on a loop
+# that crosses module ports.
 elab-%:
-	@mkdir -p $(BUILD)/elab
-	SMALL=$(SMALL_$*) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
+	@mkdir -p $(BUILD)/elab/$*
+	ELAB_DIR=$(BUILD)/elab/$* SMALL=$(SMALL_$*) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
+	$(VERILATOR) --cc --timing -Wno-fatal -Wno-lint -Wno-style -Werror-UNOPTFLAT -Werror-ALWCOMBORDER \
+	  -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*) -j $(JOBS) -Mdir $(BUILD)/elab/$*/loops
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -64,6 +69,24 @@ test-top: $(foreach b,$(BUILDS),top-$(b))
 top-%:
 	@mkdir -p $(BUILD)/results
 	scripts/run_top.sh $* $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Coverage: every test of make test on instrumented builds, merged
+# -----------------------------------------------------------------------------
+COV_DIR    := $(BUILD)/coverage
+EXCLUSIONS := dv/coverage/exclusions.txt
+
+coverage:
+	rm -rf $(COV_DIR)/results
+	-COVERAGE=1 $(MAKE) -k BUILD=$(COV_DIR) test-unit test-top
+	-scripts/summarize.sh $(COV_DIR)/results
+	find $(COV_DIR) -path '*/coverage/*.dat' | sort >$(COV_DIR)/inputs.txt
+	test -s $(COV_DIR)/inputs.txt
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/inputs.txt)
+	rm -rf $(COV_DIR)/annotated
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
+	scripts/coverage_report.py $(COV_DIR)/merged.dat --exclusions $(EXCLUSIONS) \
+	  --uncovered $(COV_DIR)/uncovered.txt
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
