@@ -42,7 +42,10 @@ PY
     (cd "$copy" && scripts/run_unit.sh "$first" "$second" mbuild >run.log 2>&1)
     res=$copy/mbuild/results/unit_${first}_${second}.txt
   else
-    (cd "$copy" && scripts/run_top.sh "$first" mbuild "$second" >run.log 2>&1)
+    # Start from the product's own top build, so only the changed split
+    # files are compiled again
+    (cd "$copy" && TOP_REFERENCE=$reference/top_$first/obj \
+      scripts/run_top.sh "$first" mbuild "$second" >run.log 2>&1)
     res=$copy/mbuild/results/top_${first}.txt
   fi
 
@@ -57,14 +60,19 @@ PY
 }
 
 if [[ ${1:-} == --one ]]; then
+  reference=$4
   run_one "$2" "$3"
   exit 0
 fi
 
 out=${1:-build}/mutants
 mkdir -p "$out"
-jobs=$(( $(nproc) / 2 ))
+reference=$(realpath "${1:-build}")
+
+# Two compile jobs per mutant, JOBS / 2 mutants at a time
+jobs=$(( ${JOBS:-$(nproc)} / 2 ))
 ((jobs < 1)) && jobs=1
+export JOBS=2
 
 # Joined rows only, less those proved equivalent
 equivalent=dv/mutants/equivalent.txt
@@ -88,7 +96,11 @@ for id in $ids; do
 done
 ids=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit found}' "$waived" && echo "$id"; done)
 
-printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one "$out" {} | tee "$out/summary.txt"
+# Mutants tested at the top level first, as they take longest
+ids=$(for id in $ids; do
+        awk -F'\t' -v id="$id" '$1 == id {print ($8 ~ /^top/ ? 0 : 1), id}' "$table"
+      done | sort -k1,1n -s | awk '{print $2}')
+printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one "$out" {} "$reference" | tee "$out/summary.txt"
 
 killed=$(grep -c ' killed ' "$out/summary.txt")
 survived=$(grep -c ' SURVIVED ' "$out/summary.txt")

@@ -14,6 +14,12 @@ extra=()
 # The ingress also runs with its parity checks switched off
 [[ $build == nocheck ]] && extra=(-GCHECK=0)
 
+# Line and branch counts when asked
+coverage=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line)
+fi
+
 dir=$out/unit_${unit}_${build}
 mkdir -p "$dir" "$out/results"
 result=$out/results/unit_${unit}_${build}.txt
@@ -22,7 +28,7 @@ seeds=$(grep -v '^\s*#' "dv/unit/$unit/seeds.txt" 2>/dev/null | tr '\n' ' ')
 
 # Build
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -CFLAGS -O1 -j "$(nproc)" -GSMALL=$small "${extra[@]}" \
+      -CFLAGS -O1 -j "${JOBS:-$(nproc)}" -GSMALL=$small "${extra[@]}" "${coverage[@]}" \
       -f "dv/unit/$unit/files.f" --top-module "tb_$unit" \
       -Mdir "$dir/obj" -o "tb_$unit" >"$dir/build.log" 2>&1; then
   echo "FAIL unit $unit $build build" | tee "$result"
@@ -32,10 +38,12 @@ fi
 
 # Run every seed
 : >"$result"
+rm -rf "$dir/coverage"
+mkdir -p "$dir/coverage"
 for seed in $seeds; do
   log=$dir/seed_$seed.log
   timeout 600 "$dir/obj/tb_$unit" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+coverage+file+"$dir/coverage/seed_$seed.dat" >"$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -Eq '^[0-9]+ passed, 0 failed' "$log" \
      && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
