@@ -90,6 +90,7 @@ class snz_tb_env;
   snz_tb_apb            apb [2];
   snz_tb_model          model;
   snz_tb_scoreboard     sb;
+  snz_tb_cov            cov;
 
   // Each way, in clocks. The defaults give an acknowledgment round trip of
   // 128 clocks, found where the retry window starts to stall under saturation.
@@ -134,6 +135,20 @@ class snz_tb_env;
     lmon[0].partner = lmon[1];
     lmon[1].partner = lmon[0];
     phy_default();
+
+    // Coverage sees each ingress packet on its way to the model
+    cov      = new(cfg);
+    cov.next = model;
+    for (int d = 0; d < 2; d++) begin
+      cov.lmon[d] = lmon[d];
+      cov.dif[d]  = dif[d];
+      cov.pif[d]  = pif[d];
+      for (int p = 0; p < cfg.ports; p++) begin
+        cov.ing_vif[d][p] = ing_vif[d][p];
+        cov.egr_vif[d][p] = egr_vif[d][p];
+        imon[d][p].sink   = cov;
+      end
+    end
   endfunction
 
   task start();
@@ -159,6 +174,11 @@ class snz_tb_env;
       watchdog();
       link_watch();
     join_none
+    if ($test$plusargs("COVER")) begin
+      fork
+        cov.run();
+      join_none
+    end
   endtask
 
   task clocks(int unsigned count);

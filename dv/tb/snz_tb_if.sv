@@ -51,6 +51,17 @@ interface snz_tb_die_if (
   logic rst_n;
   logic phy_ready;
   logic irq;
+
+  // Register block inputs, read only by the coverage
+  logic [3:0]      link_state;
+  logic [7:0]      ing_state;
+  logic [7:0]      egr_state;
+  logic [3:0]      cont_mode;
+  logic [4:0]      rx_event;
+  logic [4:0]      tx_event;
+  logic [3:0][6:0] ing_event;
+  logic [3:0][1:0] egr_event;
+  logic            fatal;
 endinterface
 
 // One link direction: the transmitting die's lanes and sideband, and the

@@ -258,6 +258,7 @@ package snz_tb_pkg;
   `include "snz_tb_cxs.svh"
   `include "snz_tb_flit.svh"
   `include "snz_tb_model.svh"
+  `include "snz_tb_cov.svh"
   `include "snz_tb_env.svh"
   `include "snz_tb_port_tests.svh"
   `include "snz_tb_reg_tests.svh"

@@ -159,6 +159,17 @@ module tb_top #(
       .o_irq                 (die_if[d].irq)
     );
 
+    // Register block inputs, for the coverage
+    assign die_if[d].link_state = 4'(u_dut.u_link_mgr.u_regs.i_state);
+    assign die_if[d].ing_state  = 8'(u_dut.u_link_mgr.u_regs.i_ing_state);
+    assign die_if[d].egr_state  = 8'(u_dut.u_link_mgr.u_regs.i_egr_state);
+    assign die_if[d].cont_mode  = 4'(u_dut.u_link_mgr.u_regs.o_cfg.cont_mode);
+    assign die_if[d].rx_event   = 5'(u_dut.u_link_mgr.u_regs.i_rx_event);
+    assign die_if[d].tx_event   = 5'(u_dut.u_link_mgr.u_regs.i_tx_event);
+    assign die_if[d].ing_event  = 28'(u_dut.u_link_mgr.u_regs.i_ing_event);
+    assign die_if[d].egr_event  = 8'(u_dut.u_link_mgr.u_regs.i_egr_event);
+    assign die_if[d].fatal      = u_dut.u_link_mgr.u_regs.i_fatal;
+
     // Lanes
     for (genvar l = 0; l < 68; l++) begin : g_lane
       if (l < LANES) begin : g_used
