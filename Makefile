@@ -89,10 +89,13 @@ coverage:
 	  --uncovered $(COV_DIR)/uncovered.txt
 
 # -----------------------------------------------------------------------------
-# Protocol models, outside CI
+# Protocol models and the seed regression, outside CI
 # -----------------------------------------------------------------------------
 model:
 	scripts/run_models.sh $(BUILD)/model
+
+regress:
+	scripts/run_regress.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -34,6 +34,11 @@ rm -rf "$dir/gen"
 mkdir -p "$dir/obj"
 if [[ -n ${TOP_REFERENCE:-} && -d $TOP_REFERENCE && ! -e $dir/obj/Vtb_top.mk ]]; then
   cp -a "$TOP_REFERENCE/." "$dir/obj/"
+  # Sources outside obj are named relative to the reference, so their
+  # objects are compiled again
+  for dep in $(grep -l '\.\./' "$dir"/obj/*.d 2>/dev/null); do
+    rm -f "$dep" "${dep%.d}.o"
+  done
 fi
 
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
