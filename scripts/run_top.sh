@@ -30,8 +30,11 @@ fi
 # keep their old time stamps, so make compiles only the split files that
 # changed. TOP_REFERENCE names another build's obj folder to start from,
 # which a mutant uses to compile two files instead of eighty.
+# Verilator groups the small C++ files by its -j value, so a build that
+# starts from a reference keeps the reference's value.
 rm -rf "$dir/gen"
 mkdir -p "$dir/obj"
+groups=$jobs
 if [[ -n ${TOP_REFERENCE:-} && -d $TOP_REFERENCE && ! -e $dir/obj/Vtb_top.mk ]]; then
   cp -a "$TOP_REFERENCE/." "$dir/obj/"
   # Sources outside obj are named relative to the reference, so their
@@ -40,9 +43,10 @@ if [[ -n ${TOP_REFERENCE:-} && -d $TOP_REFERENCE && ! -e $dir/obj/Vtb_top.mk ]];
     rm -f "$dep" "${dep%.d}.o"
   done
 fi
+[[ -s $dir/obj/groups.txt ]] && groups=$(cat "$dir/obj/groups.txt")
 
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      "${coverage[@]}" -CFLAGS -O1 -j "$jobs" -GSMALL=$small \
+      "${coverage[@]}" -CFLAGS -O1 -j "$groups" -GSMALL=$small \
       -f rtl/snz_d2d.f -f dv/tb/files.f --top-module tb_top \
       -LDFLAGS -lz -Mdir "$dir/gen" -o tb_top >"$dir/build.log" 2>&1; then
   echo "FAIL top $build build" | tee "$result"
@@ -59,6 +63,7 @@ for file in "$dir"/gen/*; do
   fi
 done
 echo "$changed generated files changed" >>"$dir/build.log"
+echo "$groups" >"$dir/obj/groups.txt"
 
 if ! make -C "$dir/obj" -f Vtb_top.mk -j "$jobs" >>"$dir/build.log" 2>&1; then
   echo "FAIL top $build build" | tee "$result"

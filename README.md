@@ -53,15 +53,18 @@ PHY lane interface, and the APB4 port has its own clock.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which calls the
-targets below except the last three.
+The test command is `make test`. CI runs `.ci/run`, which calls the first
+four targets below. Every target runs `JOBS` jobs at a time, by default
+one per core (`make test JOBS=2`).
 
 | Target | Function |
 |--------|----------|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt` |
-| `make elab` | Yosys elaboration of both builds: no latch, no multiple driver, no loop |
+| `make elab` | Yosys elaboration of both builds, module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
 | `make test` | Unit and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
+| `make coverage` | Every test of `make test` on instrumented builds: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt` |
+| `make regress` | Every top-level test with seeds 1 to 10 on both builds |
 | `make model` | Rumur runs of the two protocol models |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
