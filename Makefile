@@ -80,7 +80,7 @@ coverage:
 	rm -rf $(COV_DIR)/results
 	-COVERAGE=1 $(MAKE) -k BUILD=$(COV_DIR) test-unit test-top
 	-scripts/summarize.sh $(COV_DIR)/results
-	find $(COV_DIR) -path '*/coverage/*.dat' | sort >$(COV_DIR)/inputs.txt
+	find $(COV_DIR) -path '*/coverage/*.dat' -not -path '*/obj/*' | sort >$(COV_DIR)/inputs.txt
 	test -s $(COV_DIR)/inputs.txt
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/inputs.txt)
 	rm -rf $(COV_DIR)/annotated
