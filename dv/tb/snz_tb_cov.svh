@@ -330,6 +330,11 @@ class snz_tb_cov extends snz_tb_sink;
     return 1'b0;
   endfunction
 
+  // A check bit equal to its signal, both known
+  function bit same(logic value, logic chk);
+    return !$isunknown({value, chk}) && (value == chk);
+  endfunction
+
   function void ports(int unsigned d);
     for (int p = 0; p < int'(cfg.ports); p++) begin
       virtual snz_tb_cxs_if ing;
@@ -377,18 +382,18 @@ class snz_tb_cov extends snz_tb_sink;
       ack_prev[d][p] = ing.activeack === 1'b1;
 
       // Check bits on the inputs, the wide ones only with a flit
-      if (ing.validchk === ing.valid) hit_parity(0);
+      if (same(ing.valid, ing.validchk)) hit_parity(0);
       if (ing.valid === 1'b1) begin
         if (byte_parity_bad(ing.data, ing.datachk, 8 * cfg.cxs_bytes)) hit_parity(1);
         if (byte_parity_bad(512'(ing.cntl), 64'(ing.cntlchk), cfg.cntl_w)) hit_parity(2);
-        if (ing.prcltypechk === ^ing.prcltype) hit_parity(3);
-        if (ing.lastchk === ing.last) hit_parity(4);
+        if (same(^ing.prcltype, ing.prcltypechk)) hit_parity(3);
+        if (same(ing.last, ing.lastchk)) hit_parity(4);
       end
-      if (ing.crdrtnchk === ing.crdrtn) hit_parity(5);
-      if (ing.activereqchk === ing.activereq) hit_parity(6);
-      if (egr.crdgntchk === egr.crdgnt) hit_parity(7);
-      if (egr.activeackchk === egr.activeack) hit_parity(8);
-      if (egr.deacthintchk === egr.deacthint) hit_parity(9);
+      if (same(ing.crdrtn, ing.crdrtnchk)) hit_parity(5);
+      if (same(ing.activereq, ing.activereqchk)) hit_parity(6);
+      if (same(egr.crdgnt, egr.crdgntchk)) hit_parity(7);
+      if (same(egr.activeack, egr.activeackchk)) hit_parity(8);
+      if (same(egr.deacthint, egr.deacthintchk)) hit_parity(9);
 
       ing_prev[d][p] = ing_now;
       egr_prev[d][p] = egr_now;
