@@ -366,7 +366,151 @@ and freed counts held back) and checks that it is flagged.
      --top-module tb_selftest -LDFLAGS -lz -Mdir build/verif/self_small -o tb_selftest
    build/verif/self_small/tb_selftest +SEED=1
 
-12.6 Not yet covered
+12.6 Continuous integration
+===========================
+
+``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052, slang
+and Yosys, and then runs ``make -k -j$JOBS`` on lint, elaboration, the unit
+tests and the top-level tests of both builds, followed by ``make mutants``.
+``JOBS`` defaults to the number of cores and is passed down to every script.
+Each step uses it as follows:
+
+=====================  ==================================================================
+Step                   Parallel work
+=====================  ==================================================================
+``make lint``          One Verilator and one slang run per build.
+``make elab``          One Yosys run per build. The hierarchy is kept, and each distinct
+                       module netlist is checked once (identical instances, such as the
+                       four receive streams of the large build, share one check). A
+                       Verilator run of the RTL alone then fails on a combinational loop
+                       across module ports (``UNOPTFLAT``), which the per-module checks
+                       cannot see.
+``scripts/run_top.sh`` Builds the top-level testbench once per build with ``-j $JOBS`` and
+                       runs its tests ``JOBS`` at a time. Verilator writes into a fresh
+                       folder, and only the generated files that differ are copied into
+                       the object folder, so make recompiles only what changed.
+``scripts/run_unit.sh`` Builds each unit testbench with ``-j $JOBS``.
+``make mutants``       ``JOBS / 2`` mutants at a time, two compile jobs each, the
+                       top-level ones first. A top-level mutant starts from the object
+                       folder of the product's own top build, so a one-line change
+                       recompiles about two of the split C++ files instead of all of
+                       them.
+=====================  ==================================================================
+
+The elaboration checks were shown to fail on planted faults in a scratch
+copy of the RTL of the small build: a latch (``always_latch``), a loop inside
+one module, a net with two drivers, and a loop through the ports of two
+modules. Each one stops ``make elab-small``.
+
+The C++ of the top-level testbench is compiled with ``-O1``. One of its
+largest split files took 12 s of CPU time at ``-O0``, 20 s at ``-O1`` and 38
+s at ``-O2``.
+
+The elaboration checks, the C++ compile and one top-level mutant were timed
+as CPU time, because the shared machine they ran on carried a load average
+of 90 to 117 on eight cores with its memory exhausted, so wall times say
+little. The results are listed below.
+
+====================================================  ====================  =============
+Run                                                   CPU time (user)       Wall time
+====================================================  ====================  =============
+``make elab-small``, Yosys part                       162 s                 482 s
+``make elab-large``, Yosys part                       374 s                 2,750 s
+Top mutant M28 from the product's top build, small    224 s                 37 min
+Full rebuild of the small top-level testbench         318 s                 8.5 min
+====================================================  ====================  =============
+
+The mutant run above recompiled ten split files, eight of them only because
+its ``-j`` value differed from that of the product build, which groups the
+C++ files differently. ``scripts/run_top.sh`` now keeps the reference's
+value, and a mutant of the same source then changes two files.
+
+``.ci/run`` was started once with ``JOBS=8`` and once with ``JOBS=2`` under
+``taskset -c 0,1`` on that machine, and both runs were stopped after about
+an hour to free memory. The two-core run had finished lint and both Yosys
+elaboration runs and was compiling the large top-level testbench. The
+eight-core run had not finished the elaboration of the large build. The
+wall time of ``.ci/run`` on eight and on two cores is therefore not yet
+measured.
+
+12.7 Coverage
+=============
+
+``make coverage`` runs every test of ``make test`` on builds instrumented
+with ``--coverage-line`` (unit and top level) and ``--coverage-user`` (top
+level), merges the data files with ``verilator_coverage``, writes annotated
+sources to ``build/coverage/annotated`` and reads the merged file with
+``scripts/coverage_report.py``. The target fails when the RTL's lines or
+branches are below 90 %, when a cover point bin is never hit, when a line of
+the data file cannot be read, or when an exclusion matches nothing. Every
+exclusion is a line of ``dv/coverage/exclusions.txt`` with its file, its
+lines and its reason. The instrumented builds are separate from those of
+``make test``, and ``make coverage`` is not part of CI.
+
+The covergroups are in ``dv/tb/snz_tb_cov.svh`` and run when the testbench
+is given ``+COVER``. They sample the CXS interfaces, the lane monitors, the
+ingress packets on their way to the reference model, the PHY impairments,
+and the inputs of the register block (link state, port states, cont_mode and
+the counter events), which are the values that LINK_STATUS, PORT_STATUS and
+the counters show. The cover points are listed below.
+
+===================  ==================================================================
+Covergroup           Bins
+===================  ==================================================================
+``cg_corner``        A credit arriving in ACTIVATE (CXSCRDGNT at an egress port in
+                     ACTIVATE), a NAK while the far transmitter replays a window that
+                     wraps the sequence number, a lane stuck while its direction
+                     replays, a packet open over three or more flits while its far pool
+                     is full and the far egress is in continuous-data mode, and
+                     DEACTIVATE with flits in flight (a CXS flit at an ingress port in
+                     DEACTIVATE, or an egress port entering DEACTIVATE with slots of its
+                     stream still on the link).
+``cg_link``          Each of the nine link states, and the transitions of training,
+                     retrain, link down and disable.
+``cg_port``          Each activation state and each of the four transitions, for
+                     ingress and egress ports.
+``cg_race``          The requests that meet on a port, from section 2.7: grants in
+                     ACTIVATE and DEACTIVATE, grants with a flit or a return, a request
+                     withdrawn in ACTIVATE, a grant with CXSACTIVEACK rising, a flit in
+                     DEACTIVATE, and a return with a flit.
+``cg_error``         Each counter event of the receive and transmit link layers, the
+                     ingress and egress ports, and the fatal error.
+``cg_parity``        A check bit in error on each checked DUT input.
+``cg_packet``        Packet lengths from 4 to 512 bytes in eight bins, each CXSPRCLTYPE
+                     value, and ENDERROR.
+``cg_group``         Packets per group (1, 2, 3 or more) and slots per group up to 32.
+``cg_flit``          Slots used in a new data flit (1, 2 to 7, 8 to 13, 14).
+``cg_slot``          Slot map start and end combinations and the end pointer of an end.
+``cg_replay``        Flits replayed in one replay, from one to the full window.
+===================  ==================================================================
+
+``make coverage`` has not yet run to its end. The steps of the target were
+run on part of the tests: the unit tests of the ingress, egress, packer and
+unpacker in both builds, and 38 of the 42 top-level runs of the small build,
+all of which passed. The large top-level build was not run. Verilator's line
+points name the source lines of each block, and those lines are counted. The
+merged figures are listed below.
+
+==================================  ==================  =========
+Figure                              Measured            Target
+==================================  ==================  =========
+RTL lines                           1,247 of 1,280      90 %
+                                    (97.4 %)
+RTL branches                        605 of 624          90 %
+                                    (97.0 %)
+Cover point bins hit                107 of 131          every bin
+==================================  ==================  =========
+
+The bins never hit in that run are the continuous-data packet over three
+flits with the far pool full, the NAK in a replay that wraps the sequence
+number, the parity and placement errors and both fatal errors, every check
+bit except CXSACTIVEREQCHK (whose one-clock skew ``act_races`` drives), the
+link down from PRBS, a flit and a return in DEACTIVATE at an ingress, a
+request withdrawn in ACTIVATE, and replays of 1 to 7 and of 128 flits. The
+largest groups of uncovered lines are in ``snz_link_fsm`` (13) and
+``snz_link_regs`` (7).
+
+12.8 Not yet covered
 ====================
 
 The points below are not covered at the top level:
