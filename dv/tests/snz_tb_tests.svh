@@ -351,7 +351,7 @@ class snz_tb_tests;
   // IRQ_STATUS and IRQ_ENABLE bits that the build implements
   static function bit [31:0] irq_implemented(snz_tb_env env);
     bit [31:0] mask;
-    mask = 32'h0000_003F;
+    mask = 32'h0000_007F;
     for (int p = 0; p < env.cfg.ports; p++) begin
       mask |= 32'h0001_1111 << (8 + p);
     end
