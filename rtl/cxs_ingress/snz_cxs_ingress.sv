@@ -10,7 +10,9 @@ module snz_cxs_ingress
   parameter int unsigned CXS_CNTL_W  = 36,
   parameter int unsigned QUEUE_SLOTS = 112,
   parameter bit          CXS_CHECK   = 1'b1,
-  parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1)
+  parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
+  localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
+  localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
@@ -41,11 +43,12 @@ module snz_cxs_ingress
   input  logic                                 i_link_active,
   input  logic                                 i_quarantine_clear,
 
-  // Slot queue towards the packer
-  output slot_t [PAYLOAD_SLOTS-1:0]            o_q_slots,
+  // Slot queue towards the packer, every output from a flop
+  output slot_t [VIEW_SLOTS-1:0]               o_q_slots,
   output logic [COUNT_W-1:0]                   o_q_count,
-  output logic                                 o_q_grp_valid,
-  output logic [GROUP_LEN_W-1:0]               o_q_grp_len,
+  output logic [AVAIL_N:1]                     o_q_avail,
+  output logic [PAYLOAD_SLOTS:0]               o_q_grp_valid,
+  output logic [PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] o_q_grp_len,
   input  logic [TAKE_W-1:0]                    i_q_take,
 
   // Status
@@ -267,6 +270,7 @@ module snz_cxs_ingress
     .i_seal       (seal),
     .o_slots      (o_q_slots),
     .o_count      (q_count),
+    .o_avail      (o_q_avail),
     .o_grp_valid  (o_q_grp_valid),
     .o_grp_len    (o_q_grp_len),
     .i_take       (take),

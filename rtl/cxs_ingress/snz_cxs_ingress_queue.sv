@@ -1,6 +1,6 @@
 // =============================================================================
 // snz_cxs_ingress_queue.sv
-// Banked flop slot queue with a registered head window
+// Banked flop slot queue with registered head views
 // =============================================================================
 
 module snz_cxs_ingress_queue
@@ -9,7 +9,9 @@ module snz_cxs_ingress_queue
   parameter int unsigned QUEUE_SLOTS = 112,
   parameter int unsigned PUSH_SLOTS  = 4,
   parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
-  parameter int unsigned PUSH_W      = $clog2(PUSH_SLOTS + 1)
+  parameter int unsigned PUSH_W      = $clog2(PUSH_SLOTS + 1),
+  localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
+  localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
@@ -20,11 +22,12 @@ module snz_cxs_ingress_queue
   input  slot_t [PUSH_SLOTS-1:0]        i_push_slots,
   input  logic                          i_seal,
 
-  // Read side
-  output slot_t [PAYLOAD_SLOTS-1:0]     o_slots,
+  // Read side, every output from a flop
+  output slot_t [VIEW_SLOTS-1:0]        o_slots,
   output logic [COUNT_W-1:0]            o_count,
-  output logic                          o_grp_valid,
-  output logic [GROUP_LEN_W-1:0]        o_grp_len,
+  output logic [AVAIL_N:1]              o_avail,
+  output logic [PAYLOAD_SLOTS:0]        o_grp_valid,
+  output logic [PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] o_grp_len,
   input  logic [TAKE_W-1:0]             i_take,
 
   // Packet starts held, for the drop count
@@ -41,8 +44,9 @@ module snz_cxs_ingress_queue
   localparam int unsigned PTR_W    = BANK_W + ROW_W;
   localparam int unsigned WINDOW   = PAYLOAD_SLOTS;
   localparam int unsigned TAKES    = 2 ** TAKE_W;
-  localparam int unsigned EXT      = WINDOW + TAKES - 1;
-  localparam int unsigned SCAN     = TAKES - 1 + MAX_GROUP_SLOTS;
+  localparam int unsigned EXT      = VIEW_SLOTS + TAKES - 1;
+  localparam int unsigned OFFSETS  = WINDOW + TAKES;
+  localparam int unsigned SCAN     = OFFSETS - 1 + MAX_GROUP_SLOTS;
   localparam int unsigned GEXT     = SCAN + TAKES - 1;
   localparam int unsigned STEP_W   = $clog2(SCAN + 1);
   localparam int unsigned PFIRST_W = $clog2(PUSH_SLOTS);
@@ -67,20 +71,22 @@ module snz_cxs_ingress_queue
   // The store is a packed array so that synthesis builds it from flops
   // rather than inferring a memory.
   slot_t [ROWS-1:0][BANKS-1:0]        store_r;
-  slot_t [WINDOW-1:0]                 head_r;
-  slot_t [WINDOW-1:0]                 head_nxt;
+  slot_t [VIEW_SLOTS-1:0]             head_r;
+  slot_t [VIEW_SLOTS-1:0]             head_nxt;
   logic [COUNT_W-1:0]                 count_r;
   logic [COUNT_W-1:0]                 count_nxt;
+  logic [AVAIL_N:1]                   avail_r;
+  logic [AVAIL_N:1]                   avail_nxt;
   ptr_t                               rd_ptr_r;
   ptr_t                               rd_ptr_nxt;
   ptr_t                               rd_far_r;
   ptr_t                               rd_far_nxt;
   ptr_t                               wr_ptr_r;
   ptr_t                               wr_ptr_nxt;
-  logic                               grp_valid_r;
-  logic                               grp_valid_nxt;
-  logic [GROUP_LEN_W-1:0]             grp_len_r;
-  logic [GROUP_LEN_W-1:0]             grp_len_nxt;
+  logic [WINDOW:0]                    grp_valid_r;
+  logic [WINDOW:0]                    grp_valid_nxt;
+  logic [WINDOW:0][GROUP_LEN_W-1:0]   grp_len_r;
+  logic [WINDOW:0][GROUP_LEN_W-1:0]   grp_len_nxt;
   logic [COUNT_W-1:0]                 starts_r;
   logic [COUNT_W-1:0]                 starts_nxt;
   logic [SCAN-1:0]                    gend_r;
@@ -98,14 +104,14 @@ module snz_cxs_ingress_queue
   logic [TAKES-2:0]                   gfar;
   logic [GEXT-1:0]                    gext;
   ptr_t                               seal_ptr;
-  logic [TAKES-1:0]                   held_found;
-  logic [TAKES-1:0][GROUP_LEN_W-1:0]  held_len;
-  logic [TAKES-1:0][PUSH_SLOTS:0]     late_ok;
-  logic [TAKES-1:0][PUSH_SLOTS:0][GROUP_LEN_W-1:0] late_len;
+  logic [OFFSETS-1:0]                 held_found;
+  logic [OFFSETS-1:0][GROUP_LEN_W-1:0] held_len;
+  logic [OFFSETS-1:0][PUSH_SLOTS:0]   late_ok;
+  logic [OFFSETS-1:0][PUSH_SLOTS:0][GROUP_LEN_W-1:0] late_len;
   logic                               push_found;
   logic [PFIRST_W:0]                  push_first;
-  logic [TAKES-1:0]                   scan_found;
-  logic [TAKES-1:0][GROUP_LEN_W-1:0]  scan_len;
+  logic [OFFSETS-1:0]                 scan_found;
+  logic [OFFSETS-1:0][GROUP_LEN_W-1:0] scan_len;
   logic [TAKES-1:0][BANK_W:0]         taken_starts;
   logic [BANK_W:0]                    pushed_starts;
   logic [BANKS-1:0]                   bank_we;
@@ -145,8 +151,8 @@ module snz_cxs_ingress_queue
   // ---------------------------------------------------------------------------
   // Read behind the head window
   // ---------------------------------------------------------------------------
-  // The far window starts 14 slots past the head and depends on registered
-  // pointers only, so the late take from the packer drives just the final mux.
+  // The far window starts 28 slots past the head and depends on registered
+  // pointers only, so the take drives just the final mux.
   always_comb begin
     logic [ROW_W-1:0] row;
     for (int b = 0; b < BANKS; b++) begin
@@ -168,10 +174,10 @@ module snz_cxs_ingress_queue
     for (int j = 0; j < EXT; j++) begin
       ext[j] = '0;
       if (j < int'(count_r)) begin
-        if (j < WINDOW) begin
+        if (j < VIEW_SLOTS) begin
           ext[j] = head_r[j];
-        end else if (j < 2 * WINDOW) begin
-          ext[j] = far_window[j-WINDOW];
+        end else if (j < VIEW_SLOTS + WINDOW) begin
+          ext[j] = far_window[j-VIEW_SLOTS];
         end
       end else begin
         slot = j - int'(count_r);
@@ -185,7 +191,7 @@ module snz_cxs_ingress_queue
   // Group-end window
   // ---------------------------------------------------------------------------
   // gend_r holds the group-end bits of the first SCAN queued slots, so the
-  // search below starts from flops. The 14 bits behind it are read from the
+  // search below starts from flops. The 15 bits behind it are read from the
   // store at a registered pointer, and this clock's pushes and seal join last.
   always_comb begin
     logic [ROW_W-1:0] row;
@@ -213,16 +219,19 @@ module snz_cxs_ingress_queue
   end
 
   // ---------------------------------------------------------------------------
-  // Group length per take
+  // Group length per offset
   // ---------------------------------------------------------------------------
-  // The search over queued slots uses registered bits only. A group that
-  // ends in this clock's pushes or seal has a length precomputed for each
-  // take and position, so the late inputs drive small selects alone.
+  // The registered view carries the head group length for every take the
+  // packer may still have in flight, so the length is searched here from
+  // every offset that this clock's take and that take can reach together.
+  // The search over queued slots uses registered bits only, and a group that
+  // ends in this clock's pushes or seal has its length precomputed for each
+  // offset and push position.
   always_comb begin
     int base;
     held_found = '0;
     held_len   = '0;
-    for (int k = 0; k < TAKES; k++) begin
+    for (int k = 0; k < OFFSETS; k++) begin
       for (int e = MAX_GROUP_SLOTS - 1; e >= 0; e--) begin
         if (gend_r[k+e]) begin
           held_found[k] = 1'b1;
@@ -232,7 +241,7 @@ module snz_cxs_ingress_queue
     end
 
     // Index PUSH_SLOTS stands for the seal on the last queued slot
-    for (int k = 0; k < TAKES; k++) begin
+    for (int k = 0; k < OFFSETS; k++) begin
       base = int'(count_r) - k;
       for (int q = 0; q < PUSH_SLOTS; q++) begin
         late_ok[k][q]  = (base + q >= 0) && (base + q < MAX_GROUP_SLOTS);
@@ -253,7 +262,7 @@ module snz_cxs_ingress_queue
       end
     end
 
-    for (int k = 0; k < TAKES; k++) begin
+    for (int k = 0; k < OFFSETS; k++) begin
       if (held_found[k]) begin
         scan_found[k] = 1'b1;
         scan_len[k]   = held_len[k];
@@ -287,15 +296,20 @@ module snz_cxs_ingress_queue
   // Next state
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int j = 0; j < WINDOW; j++) begin
+    for (int j = 0; j < VIEW_SLOTS; j++) begin
       head_nxt[j] = ext[j+int'(i_take)];
     end
     count_nxt     = count_r - COUNT_W'(i_take) + COUNT_W'(i_push_count);
+    for (int v = 1; v <= AVAIL_N; v++) begin
+      avail_nxt[v] = count_nxt >= COUNT_W'(v);
+    end
     rd_ptr_nxt    = ptr_add(rd_ptr_r, STEP_W'(i_take));
     rd_far_nxt    = ptr_add(rd_far_r, STEP_W'(i_take));
     wr_ptr_nxt    = ptr_add(wr_ptr_r, STEP_W'(i_push_count));
-    grp_valid_nxt = scan_found[i_take];
-    grp_len_nxt   = scan_len[i_take];
+    for (int k = 0; k <= WINDOW; k++) begin
+      grp_valid_nxt[k] = scan_found[k+int'(i_take)];
+      grp_len_nxt[k]   = scan_len[k+int'(i_take)];
+    end
     starts_nxt    = starts_r - COUNT_W'(taken_starts[i_take]) + COUNT_W'(pushed_starts);
     rd_gfar_nxt   = ptr_add(rd_gfar_r, STEP_W'(i_take));
     for (int j = 0; j < SCAN; j++) begin
@@ -305,10 +319,11 @@ module snz_cxs_ingress_queue
     if (i_flush) begin
       head_nxt      = '0;
       count_nxt     = '0;
+      avail_nxt     = '0;
       rd_ptr_nxt    = '0;
-      rd_far_nxt    = ptr_t'(WINDOW);
+      rd_far_nxt    = ptr_t'(VIEW_SLOTS);
       wr_ptr_nxt    = '0;
-      grp_valid_nxt = 1'b0;
+      grp_valid_nxt = '0;
       grp_len_nxt   = '0;
       starts_nxt    = '0;
       rd_gfar_nxt   = ptr_t'(SCAN);
@@ -320,10 +335,11 @@ module snz_cxs_ingress_queue
     if (!i_rst_n) begin
       head_r      <= '0;
       count_r     <= '0;
+      avail_r     <= '0;
       rd_ptr_r    <= '0;
-      rd_far_r    <= ptr_t'(WINDOW);
+      rd_far_r    <= ptr_t'(VIEW_SLOTS);
       wr_ptr_r    <= '0;
-      grp_valid_r <= 1'b0;
+      grp_valid_r <= '0;
       grp_len_r   <= '0;
       starts_r    <= '0;
       rd_gfar_r   <= ptr_t'(SCAN);
@@ -331,6 +347,7 @@ module snz_cxs_ingress_queue
     end else begin
       head_r      <= head_nxt;
       count_r     <= count_nxt;
+      avail_r     <= avail_nxt;
       rd_ptr_r    <= rd_ptr_nxt;
       rd_far_r    <= rd_far_nxt;
       wr_ptr_r    <= wr_ptr_nxt;
@@ -344,6 +361,7 @@ module snz_cxs_ingress_queue
 
   assign o_slots     = head_r;
   assign o_count     = count_r;
+  assign o_avail     = avail_r;
   assign o_grp_valid = grp_valid_r;
   assign o_grp_len   = grp_len_r;
   assign o_starts    = starts_r;
@@ -365,15 +383,31 @@ module snz_cxs_ingress_queue
   snz_queue_no_overflow_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(count_r) - int'(i_take) + int'(i_push_count) <= QUEUE_SLOTS);
 
+  // The packer takes again before it sees this take applied, so a take is
+  // bounded by the count it saw one clock earlier less the take then in flight.
+  snz_queue_take_seen_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_flush) |-> int'(i_take) <= int'($past(count_r)) - int'($past(i_take)));
+
   snz_queue_far_pointer_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_far_r == ptr_add(rd_ptr_r, STEP_W'(WINDOW)));
+    rd_far_r == ptr_add(rd_ptr_r, STEP_W'(VIEW_SLOTS)));
+
+  function automatic logic [AVAIL_N:1] count_th(logic [COUNT_W-1:0] count);
+    logic [AVAIL_N:1] th;
+    for (int v = 1; v <= AVAIL_N; v++) th[v] = int'(count) >= v;
+    return th;
+  endfunction
+
+  snz_queue_avail_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    avail_r == count_th(count_r));
 
   snz_queue_pointers_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(wr_ptr_r) - int'(rd_ptr_r) + QUEUE_SLOTS) % QUEUE_SLOTS == int'(count_r) % QUEUE_SLOTS);
 
-  snz_queue_group_len_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_grp_valid |-> (o_grp_len != '0 && int'(o_grp_len) <= MAX_GROUP_SLOTS
-                     && COUNT_W'(o_grp_len) <= count_r));
+  for (genvar k = 0; k <= WINDOW; k++) begin : g_group_sva
+    snz_queue_group_len_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grp_valid[k] |-> (o_grp_len[k] != '0 && int'(o_grp_len[k]) <= MAX_GROUP_SLOTS
+                          && int'(o_grp_len[k]) + k <= int'(count_r)));
+  end
 
   snz_queue_starts_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     starts_r <= count_r);

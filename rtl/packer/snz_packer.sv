@@ -8,17 +8,20 @@ module snz_packer
 #(
     parameter int unsigned NUM_PORTS   = 4,
     parameter int unsigned QUEUE_SLOTS = 112,
-    parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1)
+    parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
+    localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
+    localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Ingress slot queues
-    input  slot_t [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] i_q_slots,
-    input  logic  [NUM_PORTS-1:0][      COUNT_W-1:0] i_q_count,
-    input  logic  [NUM_PORTS-1:0]                    i_q_grp_valid,
-    input  logic  [NUM_PORTS-1:0][  GROUP_LEN_W-1:0] i_q_grp_len,
-    output logic  [NUM_PORTS-1:0][       TAKE_W-1:0] o_q_take,
+    // Ingress slot queues, registered views ahead of the take in flight
+    input  slot_t [NUM_PORTS-1:0][   VIEW_SLOTS-1:0]                   i_q_slots,
+    input  logic  [NUM_PORTS-1:0][      COUNT_W-1:0]                   i_q_count,
+    input  logic  [NUM_PORTS-1:0][        AVAIL_N:1]                   i_q_avail,
+    input  logic  [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0]                   i_q_grp_valid,
+    input  logic  [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] i_q_grp_len,
+    output logic  [NUM_PORTS-1:0][       TAKE_W-1:0]                   o_q_take,
 
     // Remote pools
     input logic                                  i_link_active,
@@ -138,9 +141,44 @@ module snz_packer
   logic     [NUM_PORTS-1:0][       TAKE_W-1:0] take;
   logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] take_onehot;
 
+  // ---------------------------------------------------------------------------
+  // Queue heads past the take in flight
+  // ---------------------------------------------------------------------------
+  // The take leaves from a register and pops the queue one clock later, so
+  // the queue views still hold the slots of the last take. Each view is
+  // shifted by that take, selected by its one-hot copy.
+  logic     [NUM_PORTS-1:0][       TAKE_W-1:0] take_r;
+  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_r;
+  slot_t    [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_slots;
+  logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_valid;
+  logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_whole;
+  logic     [NUM_PORTS-1:0]                    head_grp_valid;
+  logic     [NUM_PORTS-1:0][  GROUP_LEN_W-1:0] head_grp_len;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      head_slots[p]     = '0;
+      head_valid[p]     = '0;
+      head_whole[p]     = '0;
+      head_grp_valid[p] = 1'b0;
+      head_grp_len[p]   = '0;
+      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+        if (flight_r[p][k]) begin
+          head_grp_valid[p] |= i_q_grp_valid[p][k];
+          head_grp_len[p]   |= i_q_grp_len[p][k];
+          for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
+            head_slots[p][j] |= i_q_slots[p][k+j];
+            head_valid[p][j] |= i_q_avail[p][k+j+1];
+            head_whole[p][j] |= i_q_avail[p][k+j+MAX_GROUP_SLOTS];
+          end
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar j = 0; j < PAYLOAD_SLOTS; j++) begin : g_end
-      assign group_end[p][j] = i_q_slots[p][j].tag.group_end;
+      assign group_end[p][j] = head_slots[p][j].tag.group_end;
     end
 
     snz_packer_credit #(
@@ -173,13 +211,13 @@ module snz_packer
     );
 
     snz_packer_table #(
-        .COUNT_W (COUNT_W),
         .CREDIT_N(CREDIT_N)
     ) u_table (
         .i_group_end(group_end[p]),
-        .i_count    (i_q_count[p]),
-        .i_grp_valid(i_q_grp_valid[p]),
-        .i_grp_len  (i_q_grp_len[p]),
+        .i_valid    (head_valid[p]),
+        .i_whole    (head_whole[p]),
+        .i_grp_valid(head_grp_valid[p]),
+        .i_grp_len  (head_grp_len[p]),
         .i_credit   (credit[p]),
         .i_deficit  (above[p]),
         .i_in_group (in_group_r[p]),
@@ -288,7 +326,17 @@ module snz_packer
   // Selection needs only registered occupancy: the stage is free whenever the
   // output skid entry is, so the ready input never reaches the queue takes.
   assign fire     = i_link_active && !i_credit_init && !(s1_valid_r && skid_valid_r);
-  assign o_q_take = take;
+  assign o_q_take = take_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_active) begin
+      take_r   <= '0;
+      flight_r <= {NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
+    end else begin
+      take_r   <= take;
+      flight_r <= take_onehot;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_active) begin
@@ -314,7 +362,7 @@ module snz_packer
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      s1_slots_r <= i_q_slots;
+      s1_slots_r <= head_slots;
       s1_count_r <= onehot_count(th_onehot(total_th));
       for (int p = 0; p < NUM_PORTS; p++) begin
         s1_pos_r[p] <= onehot_count(pos_onehot[p]);
@@ -406,15 +454,32 @@ module snz_packer
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_sva
+    snz_flight_within_count_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_active |-> COUNT_W'(o_q_take[p]) <= i_q_count[p]);
+
     snz_take_within_count_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(o_q_take[p]) <= i_q_count[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_active |-> int'(take[p]) + int'(take_r[p]) <= int'(i_q_count[p]));
+
+    snz_take_within_view_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[p] == '0 || head_valid[p][(int'(take[p]) + PAYLOAD_SLOTS - 1) % PAYLOAD_SLOTS]);
 
     snz_take_within_flit_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_take[p] <= TAKE_W'(PAYLOAD_SLOTS));
 
+    snz_flight_onehot_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot(flight_r[p]) && flight_r[p][int'(take_r[p])]);
+
     snz_no_take_idle_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_link_active |-> (o_q_take[p] == '0));
+      !i_link_active |-> (take[p] == '0));
+
+    snz_no_flight_idle_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_link_active |=> (o_q_take[p] == '0));
 
     snz_group_only_current_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -426,7 +491,7 @@ module snz_packer
 
     snz_group_rest_queued_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_group_r[p] && i_link_active |-> i_q_grp_valid[p]);
+      in_group_r[p] && i_link_active |-> head_grp_valid[p]);
   end
 
   snz_slot_count_a :

@@ -6,12 +6,12 @@
 module snz_packer_table
   import snz_pkg::*;
 #(
-    parameter int unsigned COUNT_W  = 7,
     parameter int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1
 ) (
-    // Queue head, as the ingress registers present it
+    // Queue head past the take in flight
     input logic [PAYLOAD_SLOTS-1:0] i_group_end,
-    input logic [      COUNT_W-1:0] i_count,
+    input logic [PAYLOAD_SLOTS-1:0] i_valid,
+    input logic [PAYLOAD_SLOTS-1:0] i_whole,
     input logic                     i_grp_valid,
     input logic [  GROUP_LEN_W-1:0] i_grp_len,
 
@@ -29,6 +29,8 @@ module snz_packer_table
   // ---------------------------------------------------------------------------
   // Group boundaries in the window
   // ---------------------------------------------------------------------------
+  // i_valid[j] is set when slot j is queued, and i_whole[j] when 32 slots
+  // from slot j on are queued.
   logic [PAYLOAD_SLOTS-1:0] slot_valid;
   logic [PAYLOAD_SLOTS-1:0] slot_end;
   logic [PAYLOAD_SLOTS-1:0] whole_late;
@@ -37,9 +39,9 @@ module snz_packer_table
 
   always_comb begin
     for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
-      slot_valid[j]  = i_count > COUNT_W'(j);
+      slot_valid[j]  = i_valid[j];
       slot_end[j]    = slot_valid[j] && i_group_end[j] && i_grp_valid;
-      whole_late[j]  = i_count >= COUNT_W'(j + MAX_GROUP_SLOTS);
+      whole_late[j]  = i_whole[j];
       group_start[j] = (j == 0) ? 1'b1 : slot_end[j-1];
     end
     for (int j = 0; j < PAYLOAD_SLOTS; j++) begin

@@ -124,10 +124,11 @@ module snz_d2d_top
   logic [PHYS_LANES-1:0][7:0]                  lane_errors;
 
   // Ingress queues
-  slot_t [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0]    q_slots;
+  slot_t [NUM_PORTS-1:0][2*PAYLOAD_SLOTS-1:0]  q_slots;
   logic [NUM_PORTS-1:0][COUNT_W-1:0]           q_count;
-  logic [NUM_PORTS-1:0]                        q_grp_valid;
-  logic [NUM_PORTS-1:0][GROUP_LEN_W-1:0]       q_grp_len;
+  logic [NUM_PORTS-1:0][2*PAYLOAD_SLOTS+MAX_GROUP_SLOTS-1:1] q_avail;
+  logic [NUM_PORTS-1:0][PAYLOAD_SLOTS:0]       q_grp_valid;
+  logic [NUM_PORTS-1:0][PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] q_grp_len;
   logic [NUM_PORTS-1:0][TAKE_W-1:0]            q_take;
   cxs_state_e [NUM_PORTS-1:0]                  ing_state;
   logic [NUM_PORTS-1:0]                        ing_quarantined;
@@ -205,6 +206,7 @@ module snz_d2d_top
       .i_quarantine_clear (cfg.quarantine_clear[p]),
       .o_q_slots          (q_slots[p]),
       .o_q_count          (q_count[p]),
+      .o_q_avail          (q_avail[p]),
       .o_q_grp_valid      (q_grp_valid[p]),
       .o_q_grp_len        (q_grp_len[p]),
       .i_q_take           (q_take[p]),
@@ -225,6 +227,7 @@ module snz_d2d_top
     .i_rst_n       (i_rst_n),
     .i_q_slots     (q_slots),
     .i_q_count     (q_count),
+    .i_q_avail     (q_avail),
     .i_q_grp_valid (q_grp_valid),
     .i_q_grp_len   (q_grp_len),
     .o_q_take      (q_take),

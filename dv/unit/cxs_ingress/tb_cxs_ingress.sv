@@ -24,6 +24,8 @@ module tb_cxs_ingress;
   localparam int unsigned ERR_LSB    = END_LSB + S;
   localparam int unsigned EPTR_LSB   = ERR_LSB + S;
   localparam int unsigned TIMEOUT    = 20000;
+  localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS;
+  localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS;
 
   // ---------------------------------------------------------------------------
   // Pins
@@ -55,11 +57,15 @@ module tb_cxs_ingress;
   logic                          cxsdeacthintchk;
   logic                          link_active;
   logic                          quarantine_clear;
-  slot_t [PAYLOAD_SLOTS-1:0]     q_slots;
+  slot_t [VIEW_SLOTS-1:0]        q_view;
   logic [COUNT_W-1:0]            q_count;
+  logic [AVAIL_N:1]              q_avail;
+  logic [PAYLOAD_SLOTS:0]        q_grp_valid_all;
+  logic [PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] q_grp_len_all;
+  logic [TAKE_W-1:0]             q_take;
+  slot_t [PAYLOAD_SLOTS-1:0]     q_slots;
   logic                          q_grp_valid;
   logic [GROUP_LEN_W-1:0]        q_grp_len;
-  logic [TAKE_W-1:0]             q_take;
   cxs_state_e                    state;
   logic                          quarantined;
   ing_event_t                    event_out;
@@ -79,6 +85,11 @@ module tb_cxs_ingress;
   end
 
   always #5 clk = !clk;
+
+  // Head view with nothing in flight, as the directed checks read it
+  assign q_slots     = q_view[PAYLOAD_SLOTS-1:0];
+  assign q_grp_valid = q_grp_valid_all[0];
+  assign q_grp_len   = q_grp_len_all[0];
 
   snz_cxs_ingress #(
     .CXS_DATA_W  (DATA_W),
@@ -110,10 +121,11 @@ module tb_cxs_ingress;
     .o_cxsdeacthintchk  (cxsdeacthintchk),
     .i_link_active      (link_active),
     .i_quarantine_clear (quarantine_clear),
-    .o_q_slots          (q_slots),
+    .o_q_slots          (q_view),
     .o_q_count          (q_count),
-    .o_q_grp_valid      (q_grp_valid),
-    .o_q_grp_len        (q_grp_len),
+    .o_q_avail          (q_avail),
+    .o_q_grp_valid      (q_grp_valid_all),
+    .o_q_grp_len        (q_grp_len_all),
     .i_q_take           (q_take),
     .o_state            (state),
     .o_quarantined      (quarantined),
@@ -161,6 +173,55 @@ module tb_cxs_ingress;
       if (cxscrdgnt && state != CXS_RUN) grants_outside_run++;
       if (cxscrdgntchk == cxscrdgnt || cxsactiveackchk == cxsactiveack
           || cxsdeacthintchk == cxsdeacthint) bad_out_parity++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // View checker
+  // ---------------------------------------------------------------------------
+  // Every clock, the count thermometer must match the count, and the group
+  // length for each take the packer may have in flight must match the group
+  // ends in the 28-slot view. A group whose end lies past the view must be
+  // longer than what the view shows, at most 32 slots, and known once 32 of
+  // its slots are queued.
+  int unsigned view_checks = 0;
+  int unsigned view_errors = 0;
+
+  function automatic void view_error(string what);
+    view_errors++;
+    if (view_errors <= 10) $display("FAIL [%0d] view: %s", cycle, what);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int count;
+      count = int'(q_count);
+      view_checks++;
+      for (int v = 1; v <= AVAIL_N; v++) begin
+        if (q_avail[v] != (count >= v)) view_error($sformatf("count %0d, bit %0d of the thermometer", count, v));
+      end
+      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+        int e;
+        e = -1;
+        for (int j = VIEW_SLOTS - 1; j >= k; j--) begin
+          if (j < count && q_view[j].tag.group_end) e = j;
+        end
+        if (e >= 0) begin
+          if (!q_grp_valid_all[k] || int'(q_grp_len_all[k]) != e - k + 1) begin
+            view_error($sformatf("take %0d: group of %0d expected, valid %0b length %0d",
+                                 k, e - k + 1, q_grp_valid_all[k], q_grp_len_all[k]));
+          end
+        end else if (count <= VIEW_SLOTS) begin
+          if (q_grp_valid_all[k]) view_error($sformatf("take %0d: group valid with no end queued", k));
+        end else if (q_grp_valid_all[k]) begin
+          if (int'(q_grp_len_all[k]) <= VIEW_SLOTS - k || int'(q_grp_len_all[k]) > MAX_GROUP_SLOTS
+              || int'(q_grp_len_all[k]) + k > count) begin
+            view_error($sformatf("take %0d: group of %0d past the view", k, q_grp_len_all[k]));
+          end
+        end else if (count >= k + MAX_GROUP_SLOTS) begin
+          view_error($sformatf("take %0d: 32 slots queued and no group end", k));
+        end
+      end
     end
   end
 
@@ -228,7 +289,10 @@ module tb_cxs_ingress;
     check(!cxsactiveack, {what, ": ACK released"});
   endtask
 
+  // Pops n slots the way the packer does: chosen from the view of one clock,
+  // driven from a register in the next, and applied at the end of that clock
   task automatic take(int unsigned n);
+    @(negedge clk);
     q_take = TAKE_W'(n);
     @(negedge clk);
     q_take = '0;
@@ -587,6 +651,8 @@ module tb_cxs_ingress;
     int unsigned quiet = 0;
     int unsigned next_slot = 0;
     int unsigned total;
+    int unsigned choice;
+    int unsigned full_takes = 0;
     bit          order_ok = 1'b1;
     while (quiet < 40 && flits < 2 * Q_SLOTS) begin
       if (credits > 0) begin
@@ -604,22 +670,29 @@ module tb_cxs_ingress;
     check(credits == 0, "fill: no credit outstanding against a full queue");
     check(q_grp_valid && int'(q_grp_len) == S, "fill: head group of one flit");
 
-    // Drain in takes of up to 14, checking order slot by slot
-    total = flits * S;
-    while (q_count != '0) begin
-      for (int i = 0; i < PAYLOAD_SLOTS && i < int'(q_count); i++) begin
-        if (q_slots[i].data != pattern(300 + (next_slot + i) / S)[((next_slot + i) % S)*SLOT_W+:SLOT_W]) begin
+    // Drain at full rate like the packer: every clock the take chosen in the
+    // last clock is driven, and the next one is chosen from the view past it.
+    // The order of the slots is checked over the view past the take in flight.
+    total  = flits * S;
+    choice = 0;
+    do begin
+      int unsigned flight;
+      int unsigned left;
+      flight = choice;
+      q_take = TAKE_W'(flight);
+      left   = int'(q_count) - flight;
+      for (int i = 0; i + flight < VIEW_SLOTS && i < left; i++) begin
+        if (q_view[i+flight].data != pattern(300 + (next_slot + i) / S)[((next_slot + i) % S)*SLOT_W+:SLOT_W]) begin
           order_ok = 1'b0;
         end
       end
-      if (q_count >= COUNT_W'(PAYLOAD_SLOTS)) begin
-        next_slot += PAYLOAD_SLOTS;
-        take(PAYLOAD_SLOTS);
-      end else begin
-        next_slot += int'(q_count);
-        take(int'(q_count));
-      end
-    end
+      choice = (left > PAYLOAD_SLOTS) ? PAYLOAD_SLOTS : left;
+      next_slot += choice;
+      if (choice == PAYLOAD_SLOTS) full_takes++;
+      @(negedge clk);
+    end while (q_count != '0 || choice != 0);
+    q_take = '0;
+    check(full_takes >= total / PAYLOAD_SLOTS - 1, $sformatf("fill: %0d takes of 14 on consecutive clocks", full_takes));
     check(order_ok, "fill: slots leave in order");
     check(next_slot == total, "fill: every slot drained once");
   endtask
@@ -920,6 +993,8 @@ module tb_cxs_ingress;
     check(max_credits <= int'(CXS_MAX_CREDIT), "never more than 15 credits outstanding");
     check(grants_outside_run == 0, "no grant outside RUN");
     check(bad_out_parity == 0, "output check bits");
+    check(view_checks > 50 && view_errors == 0,
+          $sformatf("queue view consistent in %0d clocks (%0d errors)", view_checks, view_errors));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cxs_ingress: %0d checks failed", failed);
     $finish;

@@ -15,6 +15,8 @@ module tb_packer;
   localparam int unsigned CXS_SLOTS   = cfg_cxs_data_w(SMALL) / SLOT_W;
   localparam int unsigned POOL_SLOTS  = cfg_pool_slots(SMALL);
   localparam int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1);
+  localparam int unsigned VIEW_SLOTS  = 2 * PAYLOAD_SLOTS;
+  localparam int unsigned AVAIL_N     = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS;
   localparam int unsigned DRAIN_LIMIT = 6000;
 
   // ---------------------------------------------------------------------------
@@ -22,10 +24,11 @@ module tb_packer;
   // ---------------------------------------------------------------------------
   logic                                        clk;
   logic                                        rst_n;
-  slot_t [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0]    q_slots;
+  slot_t [NUM_PORTS-1:0][VIEW_SLOTS-1:0]       q_slots;
   logic [NUM_PORTS-1:0][COUNT_W-1:0]           q_count;
-  logic [NUM_PORTS-1:0]                        q_grp_valid;
-  logic [NUM_PORTS-1:0][GROUP_LEN_W-1:0]       q_grp_len;
+  logic [NUM_PORTS-1:0][AVAIL_N:1]             q_avail;
+  logic [NUM_PORTS-1:0][PAYLOAD_SLOTS:0]       q_grp_valid;
+  logic [NUM_PORTS-1:0][PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] q_grp_len;
   logic [NUM_PORTS-1:0][TAKE_W-1:0]            q_take;
   logic                                        link_active;
   logic                                        credit_init;
@@ -45,6 +48,7 @@ module tb_packer;
     .i_rst_n       (rst_n),
     .i_q_slots     (q_slots),
     .i_q_count     (q_count),
+    .i_q_avail     (q_avail),
     .i_q_grp_valid (q_grp_valid),
     .i_q_grp_len   (q_grp_len),
     .o_q_take      (q_take),
@@ -83,23 +87,29 @@ module tb_packer;
     end
   end
 
-  // Queue heads as registered outputs; slots past the count carry junk
+  // Queue views as registered outputs, still holding the take in flight;
+  // slots past the count and unknown group lengths carry junk
   task automatic drive();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int length;
-      length = env.ports[p].oldest_group_len();
-      for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
+      int size;
+      size = env.ports[p].queue.size();
+      for (int j = 0; j < VIEW_SLOTS; j++) begin
         slot_t slot;
-        if (j < env.ports[p].queue.size()) begin
+        if (j < size) begin
           slot = env.ports[p].queue[j];
         end else begin
           slot = {$urandom, $urandom, $urandom, $urandom, $urandom};
         end
         q_slots[p][j] <= slot;
       end
-      q_count[p]     <= COUNT_W'(env.ports[p].queue.size());
-      q_grp_valid[p] <= length != 0;
-      q_grp_len[p]   <= (length != 0) ? GROUP_LEN_W'(length) : GROUP_LEN_W'($urandom);
+      for (int v = 1; v <= AVAIL_N; v++) q_avail[p][v] <= size >= v;
+      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+        int length;
+        length = env.ports[p].group_len_from(k);
+        q_grp_valid[p][k] <= length != 0;
+        q_grp_len[p][k]   <= (length != 0) ? GROUP_LEN_W'(length) : GROUP_LEN_W'($urandom);
+      end
+      q_count[p]     <= COUNT_W'(size);
       quantum[p]     <= QUANTUM_W'(env.cfg.quantum[p]);
     end
     for (int s = 0; s < MAX_STREAMS; s++) begin

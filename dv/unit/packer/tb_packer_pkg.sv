@@ -142,9 +142,10 @@ package tb_packer_pkg;
       end
     endfunction
 
-    function int oldest_group_len();
-      foreach (queue[i]) begin
-        if (queue[i].tag.group_end) return i + 1;
+    // Slots left in the group holding queue slot k, 0 when its end is not queued
+    function int group_len_from(int k);
+      for (int i = k; i < queue.size(); i++) begin
+        if (queue[i].tag.group_end) return i - k + 1;
       end
       return 0;
     endfunction
@@ -200,6 +201,13 @@ package tb_packer_pkg;
     bit           held_valid;
     payload_t     held_pay;
 
+    // The packer view one clock back: queue count, take then in flight, freed
+    // slots and link state, against which the take now popping was chosen
+    int unsigned  count_prev[MAX_STREAMS];
+    int unsigned  take_prev[MAX_STREAMS];
+    longint       freed_prev[MAX_STREAMS];
+    bit           link_prev;
+
     // Drive values
     bit           link_active;
     bit           credit_init;
@@ -240,6 +248,7 @@ package tb_packer_pkg;
       arrivals_on = 1'b1;
       open_stream = -1;
       held_valid  = 1'b0;
+      link_prev   = 1'b0;
       link_active = 1'b0;
       credit_init = 1'b0;
       pay_ready   = 1'b0;
@@ -256,6 +265,9 @@ package tb_packer_pkg;
         far[p].reset(cfg.pool[p]);
         charged[p]    = 0;
         far_freed[p]  = 0;
+        count_prev[p] = 0;
+        take_prev[p]  = 0;
+        freed_prev[p] = 0;
         port_slots[p] = 0;
         delivered[p]  = 0;
         lost[p]       = 0;
@@ -267,35 +279,51 @@ package tb_packer_pkg;
       return arrivals_on && (cycle >= cfg.warmup);
     endfunction
 
-    // Takes sampled at the clock edge, against the queue the packer saw
+    // Takes sampled at the clock edge. A take leaves the packer one clock
+    // after it was chosen, so it is checked against the view of that clock:
+    // the count then, less the take then in flight. A take that meets the
+    // first clock of a link down is dropped with the queue.
     function void check_takes(int unsigned take[MAX_STREAMS], int unsigned count_seen[MAX_STREAMS]);
       for (int p = 0; p < num_ports; p++) begin
-        if (take[p] == 0) continue;
-        if (!link_active) error($sformatf("port %0d take %0d with the link inactive", p, take[p]));
-        if (take[p] > count_seen[p]) begin
-          error($sformatf("port %0d take %0d above count %0d", p, take[p], count_seen[p]));
-          continue;
+        int unsigned seen;
+        seen = count_prev[p] - take_prev[p];
+        if (take[p] != 0) begin
+          if (!link_prev) error($sformatf("port %0d take %0d chosen with the link inactive", p, take[p]));
+          if (take[p] > PAYLOAD_SLOTS) error($sformatf("port %0d take %0d above 14", p, take[p]));
         end
-        for (int unsigned k = 0; k < take[p]; k++) begin
-          slot_t slot;
-          slot = ports[p].queue[k];
-          if (data_index(slot.data) == 0) begin
-            int unsigned length;
-            length = data_group_len(slot.data);
-            if (k + length > ports[p].queue.size()) begin
-              error($sformatf("port %0d group started before it was whole", p));
+        if ((take[p] != 0) && link_active) begin
+          if (take[p] > count_seen[p]) begin
+            error($sformatf("port %0d take %0d above count %0d", p, take[p], count_seen[p]));
+          end
+          if (take[p] > seen) begin
+            error($sformatf("port %0d take %0d above the %0d slots it saw", p, take[p], seen));
+          end else begin
+            for (int unsigned k = 0; k < take[p]; k++) begin
+              slot_t slot;
+              slot = ports[p].queue[k];
+              if (data_index(slot.data) == 0) begin
+                int unsigned length;
+                length = data_group_len(slot.data);
+                if (k + length > seen) begin
+                  error($sformatf("port %0d group started before it was whole", p));
+                end
+                charged[p] += length;
+                if (charged[p] - freed_prev[p] > far[p].pool) begin
+                  error($sformatf("stream %0d group of %0d started without credit (%0d used of %0d)",
+                                  p, length, charged[p] - freed_prev[p], far[p].pool));
+                end
+              end
             end
-            charged[p] += length;
-            if (charged[p] - far[p].freed > far[p].pool) begin
-              error($sformatf("stream %0d group of %0d started without credit (%0d used of %0d)",
-                              p, length, charged[p] - far[p].freed, far[p].pool));
+            for (int unsigned k = 0; k < take[p]; k++) begin
+              in_flight[p].push_back(ports[p].queue.pop_front());
             end
           end
         end
-        for (int unsigned k = 0; k < take[p]; k++) begin
-          in_flight[p].push_back(ports[p].queue.pop_front());
-        end
+        count_prev[p] = count_seen[p];
+        take_prev[p]  = link_active ? take[p] : 0;
+        freed_prev[p] = far[p].freed;
       end
+      link_prev = link_active;
     endfunction
 
     // Payload accepted by the link layer
