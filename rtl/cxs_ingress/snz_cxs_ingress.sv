@@ -187,8 +187,11 @@ module snz_cxs_ingress
     .i_room            (room),
     .i_hold            (inject_pending),
     .o_cxscrdgnt       (o_cxscrdgnt),
+    .o_cxscrdgntchk    (o_cxscrdgntchk),
     .o_cxsactiveack    (o_cxsactiveack),
+    .o_cxsactiveackchk (o_cxsactiveackchk),
     .o_cxsdeacthint    (o_cxsdeacthint),
+    .o_cxsdeacthintchk (o_cxsdeacthintchk),
     .o_state           (state),
     .o_credits         (credits),
     .o_flit_credited   (flit_credited),
@@ -196,9 +199,6 @@ module snz_cxs_ingress
     .o_req_parity_err  (req_parity_err)
   );
 
-  assign o_cxscrdgntchk    = !o_cxscrdgnt;
-  assign o_cxsactiveackchk = !o_cxsactiveack;
-  assign o_cxsdeacthintchk = !o_cxsdeacthint;
 
   // ---------------------------------------------------------------------------
   // Decode

@@ -29,8 +29,11 @@ module snz_cxs_ingress_activation
 
   // Pins and status
   output logic                  o_cxscrdgnt,
+  output logic                  o_cxscrdgntchk,
   output logic                  o_cxsactiveack,
+  output logic                  o_cxsactiveackchk,
   output logic                  o_cxsdeacthint,
+  output logic                  o_cxsdeacthintchk,
   output cxs_state_e            o_state,
   output logic [CREDIT_W-1:0]   o_credits,
   output logic                  o_flit_credited,
@@ -121,6 +124,11 @@ module snz_cxs_ingress_activation
   logic                         grant_r;
   logic                         ack_r;
   logic                         deact_hint_r;
+  logic                         ack_nxt;
+  logic                         deact_hint_nxt;
+  logic                         grant_chk_r;
+  logic                         ack_chk_r;
+  logic                         deact_hint_chk_r;
 
   assign accepting = (state_r == CXS_RUN) || (state_r == CXS_DEACTIVATE);
 
@@ -173,25 +181,38 @@ module snz_cxs_ingress_activation
     if (i_port_reset) credits_nxt = '0;
   end
 
+  assign ack_nxt        = (state_nxt == CXS_RUN) || (state_nxt == CXS_DEACTIVATE);
+  assign deact_hint_nxt = !i_link_active || i_quarantine;
+
+  // Each check bit has its own flop, so no pin is driven through a gate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= CXS_STOP;
-      credits_r    <= '0;
-      grant_r      <= 1'b0;
-      ack_r        <= 1'b0;
-      deact_hint_r <= 1'b1;
+      state_r          <= CXS_STOP;
+      credits_r        <= '0;
+      grant_r          <= 1'b0;
+      grant_chk_r      <= 1'b1;
+      ack_r            <= 1'b0;
+      ack_chk_r        <= 1'b1;
+      deact_hint_r     <= 1'b1;
+      deact_hint_chk_r <= 1'b0;
     end else begin
-      state_r      <= state_nxt;
-      credits_r    <= credits_nxt;
-      grant_r      <= grant;
-      ack_r        <= (state_nxt == CXS_RUN) || (state_nxt == CXS_DEACTIVATE);
-      deact_hint_r <= !i_link_active || i_quarantine;
+      state_r          <= state_nxt;
+      credits_r        <= credits_nxt;
+      grant_r          <= grant;
+      grant_chk_r      <= !grant;
+      ack_r            <= ack_nxt;
+      ack_chk_r        <= !ack_nxt;
+      deact_hint_r     <= deact_hint_nxt;
+      deact_hint_chk_r <= !deact_hint_nxt;
     end
   end
 
-  assign o_cxscrdgnt    = grant_r;
-  assign o_cxsactiveack = ack_r;
-  assign o_cxsdeacthint = deact_hint_r;
+  assign o_cxscrdgnt       = grant_r;
+  assign o_cxscrdgntchk    = grant_chk_r;
+  assign o_cxsactiveack    = ack_r;
+  assign o_cxsactiveackchk = ack_chk_r;
+  assign o_cxsdeacthint    = deact_hint_r;
+  assign o_cxsdeacthintchk = deact_hint_chk_r;
   assign o_state        = state_r;
   assign o_credits      = credits_r;
 
@@ -199,6 +220,9 @@ module snz_cxs_ingress_activation
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  snz_act_check_bits_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_chk_r != grant_r && ack_chk_r != ack_r && deact_hint_chk_r != deact_hint_r);
+
   snz_act_credit_max_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(credits_r) <= CXS_MAX_CREDIT);
 
