@@ -47,10 +47,11 @@ Port                       Dir   Meaning
 =========================  ====  ========================================================
 ``i_link_active``          in    Link active, low means link down
 ``i_quarantine_clear``     in    Leaves quarantine and resets the port while asserted
-``o_q_slots``              out   First 14 slots of the queue, index 0 oldest
+``o_q_slots``              out   First 28 slots of the queue, index 0 oldest
 ``o_q_count``              out   Slots in the queue
-``o_q_grp_valid``          out   The group end of the head group is in the queue
-``o_q_grp_len``            out   Slots left in the head group, 1 to 32
+``o_q_avail``              out   Count thermometer, bit v set when at least v slots are queued
+``o_q_grp_valid[k]``       out   The group holding slot k has its end in the queue (k = 0 to 14)
+``o_q_grp_len[k]``         out   Slots left in the group holding slot k, 1 to 32
 ``i_q_take``               in    Slots popped at this clock edge, 0 to 14
 ``o_state``                out   Activation state
 ``o_quarantined``          out   Port quarantined
@@ -135,23 +136,33 @@ back in step at the first flit with a START or an END that passes the checks.
 The queue holds ``QUEUE_SLOTS`` slots in flops arranged as 16 banks of
 ``QUEUE_SLOTS/16`` rows, and slot address ``a`` lies in bank ``a mod 16``.
 Up to one CXS flit of slots (4 or 2) is written per clock, one per bank. A
-registered head window holds a copy of the first 14 slots and drives
-``o_q_slots``.
+registered head window holds a copy of the first 28 slots and drives
+``o_q_slots``. Every output towards the packer is a flop.
 
-The take from the packer arrives late in the clock, so the next head window
-is selected by ``i_q_take`` from a 29-slot vector built from registered state
-only. The vector holds the head window, the 14 slots that follow it, and the
-slots pushed in the same clock. The 14 following slots are read at a
-registered pointer 14 slots past the head, which needs a row select per bank
-and one 16-way rotation.
+The packer chooses its take from the outputs of one clock and drives it from
+a register in the next, so in every clock one take is in flight. The outputs
+therefore cover the queue past any take in flight of 0 to 14 slots: 28 slots,
+a thermometer of the count up to 59 (``o_q_avail``), and the group length for
+each of the 15 possible takes in flight (``o_q_grp_valid[k]``,
+``o_q_grp_len[k]``). The packer selects with its own registered take and
+subtracts it, and the queue applies ``i_q_take`` at the end of the clock.
 
-``o_q_grp_len`` comes from a registered copy of the group-end bits of the 47
+The next head window is selected by ``i_q_take`` from a 43-slot vector built
+from registered state only. The vector holds the head window, the 14 slots
+that follow it, and the slots pushed in the same clock. The 14 following
+slots are read at a registered pointer 28 slots past the head, which needs a
+row select per bank and one 16-way rotation. The count thermometer is formed
+from the next count.
+
+The group lengths come from a registered copy of the group-end bits of the 61
 slots from the head (``gend_r``), kept up to date like the head window, with
-the 14 bits behind it read at a second registered pointer. A lowest-set
-search over ``gend_r`` is made for each of the 16 possible takes from flops
-alone. For a group that ends in this clock's pushes or seal, the length is
-precomputed for every take and every push position, so the late inputs (the
-pushed group-end bits, the seal and ``i_q_take``) drive small selects only.
+the 15 bits behind it read at a second registered pointer. A lowest-set
+search over ``gend_r`` is made from each of the 30 offsets that this clock's
+take and the next one can reach together, from flops alone. For a group that
+ends in this clock's pushes or seal, the length is precomputed for every
+offset and every push position, so the late inputs (the pushed group-end
+bits and the seal) drive small selects only, and ``i_q_take`` selects 15 of
+the 30 results.
 
 A seal (``i_seal``) sets ``group_end`` on the last queued slot, in the store
 and in the head copies. It is used when a group is abandoned with no packet
@@ -162,7 +173,8 @@ The store is a packed array so that synthesis builds it from flops.
 
 The queue rules that the packer must keep are these:
 
-* ``i_q_take`` never exceeds ``o_q_count`` or 14.
+* ``i_q_take`` never exceeds 14, nor the ``o_q_count`` of the clock before
+  less the ``i_q_take`` of that clock.
 * Slots pushed in a clock are in ``o_q_slots`` and ``o_q_count`` in the next
   clock, also when the queue was empty.
 * While ``i_link_active`` is low the queue is emptied every clock and
@@ -299,7 +311,10 @@ Assertion                              Property
 ``snz_ing_no_grant_quarantined_a``     No grant while quarantined
 ``snz_queue_no_overflow_a``            No push beyond the queue size
 ``snz_queue_take_within_count_a``      The take never exceeds the slots queued
-``snz_queue_group_len_a``              A valid group length is 1 to 32 and within the queue
+``snz_queue_take_seen_a``              The take never exceeds the count of the clock before less the take then
+``snz_queue_avail_a``                  The count thermometer matches the count
+``snz_act_check_bits_a``               Every output check bit is the inverse of its signal
+``snz_queue_group_len_a``              Each valid group length is 1 to 32 and within the queue
 ``snz_decode_inject_alone_a``          A closing slot is never pushed with a flit
 ``snz_decode_seal_alone_a``            A seal never meets a push
 ``snz_decode_abandon_closes_a``        No group is left open behind an abandoned stream
@@ -318,8 +333,14 @@ interface specification. It covers the CXSACTIVEREQ/CHK skew in both orders,
 a held mismatch, decode of a few flits into two groups, the two-clock
 latency, four kinds of placement violation, data parity errors, the 32-slot
 group limit, link down with resynchronization, a full queue drained across
-the pointer wrap, a flit arriving in DEACTIVATE with the returns after it,
-CXSVALID and CXSCRDRTN parity errors with a packet or a group open, flits
-dropped and counted in quarantine, a violation that seals a group, a flit
-and a return in STOP, a quarantine clear in mid-traffic with a request in the
-first clock after it, and checks that are ignored with ``CXS_CHECK`` = 0.
+the pointer wrap at 14 slots per clock with a take in flight in every clock,
+a flit arriving in DEACTIVATE with the returns after it, CXSVALID and
+CXSCRDRTN parity errors with a packet or a group open, flits dropped and
+counted in quarantine, a violation that seals a group, a flit and a return in
+STOP, a quarantine clear in mid-traffic with a request in the first clock
+after it, and checks that are ignored with ``CXS_CHECK`` = 0. The testbench
+takes as the packer does, one clock after the view it chose from. In every
+clock it checks the count thermometer against the count, and the group length
+for every take in flight against the group ends in the 28-slot view. A group
+that ends past the view must be longer than the view shows, at most 32
+slots, and known once 32 of its slots are queued.

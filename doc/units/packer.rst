@@ -12,7 +12,7 @@ from the queues, and the second stage moves the popped slots into payload slot
 order through a crossbar. An output register with one skid entry follows.
 
 The first stage is split into a run limit per port and a short network over
-the ports. Each run limit is computed from registered state only: the queue head
+the ports. Each run limit is computed from registered state only: the queue view
 that the ingress presents, the credit thermometer of the stream and the deficit
 thermometer of the port. It is the number of slots that the port could send from
 its queue head in this flit, and it is given both one-hot and as a thermometer.
@@ -22,6 +22,17 @@ formed by two levels of one-hot by thermometer sums instead of a walk over the
 ports. No adder lies between the queue head and the takes. Credit and deficit are
 each kept as a base minus the take of the last clock, so the take only lands in
 registers, and every base carries its own thermometer.
+
+The take of every port leaves the unit from a register (``take_r``) and pops
+the ingress queue at the end of the next clock. No combinational path crosses
+between the packer and an ingress port in either direction, because every queue
+output is a flop as well. In the clock after a take the queue view still holds
+the slots of that take, which is the take in flight. The ingress therefore
+presents 28 slots, a thermometer of its count, and the head group length for
+each of the 15 possible takes in flight. The packer shifts every view by its own
+take in flight, selected by a one-hot copy (``flight_r``), so the selection
+sees exactly the queue that the take will leave behind. A port can take on
+consecutive clocks, up to 14 slots in every clock.
 
 The unit is built from the modules below.
 
@@ -52,18 +63,22 @@ The ports are listed in the table below. Stream ``p`` enters at ingress port ``p
    * - Port
      - Direction
      - Description
-   * - ``i_q_slots[p][0:13]``
+   * - ``i_q_slots[p][0:27]``
      - in
-     - First 14 slots of the queue of port ``p``, slot 0 oldest
+     - First 28 slots of the queue of port ``p``, slot 0 oldest, take in flight included
    * - ``i_q_count[p]``
      - in
-     - Slots in the queue
-   * - ``i_q_grp_valid[p]``, ``i_q_grp_len[p]``
+     - Slots in the queue, take in flight included
+   * - ``i_q_avail[p][1:59]``
      - in
-     - Oldest group with its group end in the queue, and its remaining length
+     - Count thermometer, bit *v* set when at least *v* slots are queued
+   * - ``i_q_grp_valid[p][k]``, ``i_q_grp_len[p][k]``
+     - in
+     - For a take in flight of *k* slots (0 to 14), whether the group holding
+       slot *k* has its end in the queue, and the slots left in it
    * - ``o_q_take[p]``
      - out
-     - Slots popped from the head at the clock edge (0 to 14)
+     - Slots to pop at the end of this clock (0 to 14), from a register
    * - ``i_link_active``
      - in
      - Selection runs only while high. A falling edge clears the unit.
@@ -109,7 +124,8 @@ served. Under saturation the long-term slot shares follow the quanta.
 A group may start only when it is whole in its queue and its stream has credit
 for all of it. The remaining slots of a started group are always eligible. The
 length of a group is known when its group end lies in the 14-slot window, or
-from ``i_q_grp_len`` for the head group. A group that starts inside the window
+from ``i_q_grp_len`` for the head group. The window and the head group are
+those past the take in flight. A group that starts inside the window
 but ends past it is whole once at least 32 slots follow its start, because the
 ingress closes every group at 32 slots. Such a group is started only when the
 stream's credit covers 32 slots beyond its start. The run limit reaches slot
@@ -153,15 +169,17 @@ between them. A changed quantum takes effect one clock later.
 Selection fires in a clock when the link is active, ``i_credit_init`` is low,
 and the selection stage will be free, which holds unless both the selection
 stage and the skid entry are occupied. This uses registered occupancy only, so
-``i_pay_ready`` never reaches ``o_q_take``. Up to three payloads are held (the
+``i_pay_ready`` never reaches the takes. The take chosen in a clock is on
+``o_q_take`` in the next clock, and the queue pops it at the end of that clock. Up to three payloads are held (the
 selection stage, the output register and the skid entry), which lets a full
 pipeline continue at one flit per clock and lets the small build fill its
 buffer between flit cycles. A selection with no slots produces no payload.
 The output payload is held unchanged while ``o_pay_valid`` is high and
 ``i_pay_ready`` is low. A slot presented at a queue head in clock *t* is in the
 output register in clock *t* + 2 on an idle link. While ``i_link_active`` is
-low no slot is taken, and the pipeline, the turn state and the deficits are
-cleared.
+low no slot is chosen, and the pipeline, the turn state, the deficits and the
+take register are cleared. A take still on ``o_q_take`` in the first clock of a
+link down is ignored by the ingress, which empties its queue in that clock.
 
 7.2.4 Registers
 ===============
@@ -184,6 +202,9 @@ The state of the unit is listed below. Every control register is reset by
    * - ``in_group_r[p]``
      - 1
      - Head of port ``p`` continues a started group
+   * - ``take_r[p]``, ``flight_r[p]``
+     - 4, 15 one-hot
+     - Take in flight of port ``p``, driven on ``o_q_take[p]``
    * - ``base_r``, ``plus_one_r``, ``plus_two_r`` (per port)
      - 11 each, signed
      - Deficit base, and the base plus one and two quanta
@@ -204,7 +225,8 @@ The state of the unit is listed below. Every control register is reset by
      - Last far freed count, and the delta to be added to the base
    * - ``s1_*``
      - 7,708 (large)
-     - Selection stage: the 14-slot window of every port, run positions and lengths
+     - Selection stage: the 14-slot window of every port past its take in flight,
+       run positions and lengths
    * - ``out_r``, ``skid_r``
      - 1,950 each
      - Output payload and skid entry
@@ -219,12 +241,19 @@ The concurrent assertions below are placed at the end of the modules.
 
    * - Assertion
      - Property
+   * - ``snz_flight_within_count_a``
+     - The take in flight never exceeds the queue count
    * - ``snz_take_within_count_a``
-     - A take never exceeds the queue count
+     - A new take and the take in flight together never exceed the queue count
+   * - ``snz_take_within_view_a``
+     - A new take ends on a slot that the shifted view shows as queued
    * - ``snz_take_within_flit_a``
      - A take never exceeds 14
-   * - ``snz_no_take_idle_a``
-     - No take while the link is inactive
+   * - ``snz_flight_onehot_a``
+     - The one-hot copy of the take in flight is one-hot and equals it
+   * - ``snz_no_take_idle_a``, ``snz_no_flight_idle_a``
+     - No take is chosen while the link is inactive, and none is driven in the
+       clock after
    * - ``snz_group_only_current_a``
      - Only the current, continuing port can be inside a group
    * - ``snz_group_rest_goes_a``, ``snz_group_rest_queued_a``
@@ -260,11 +289,15 @@ The concurrent assertions below are placed at the end of the modules.
 ==================
 
 The unit testbench (``dv/unit/packer``, top module ``tb_packer``, parameter
-``SMALL``) models the ingress queues and the far receive pools itself. Groups
+``SMALL``) models the ingress queues and the far receive pools itself. Its
+queues pop the take on ``o_q_take`` at the end of the clock, as the ingress
+does, and present the 28-slot view, the count thermometer and the group length
+for every take in flight. Groups
 carry their port, sequence number, group length and index in their slot data,
 and slots past the queue count are driven with random values. Its checks come
-from its own model: every slot leaves exactly once and in order per port with
-its tags, no group is interleaved with another stream, a stream forms one run
+from its own model: every take fits the queue that the packer saw in the clock
+it was chosen, less the take then in flight, every slot leaves exactly once and
+in order per port with its tags, no group is interleaved with another stream, a stream forms one run
 per flit, every group is whole in its queue when its first slot is taken, the
 credit of every started group is within the pool, and a held payload is stable.
 It measures the fraction of flit cycles that carry a full flit (fill) and the
