@@ -167,6 +167,13 @@ module snz_cxs_ingress
   logic                         flit_credited;
   logic                         credit_error;
 
+  // A flit without a credit may still inject a closing slot in the next
+  // clock, which the room term does not yet count, so no grant is made in
+  // the clock in which it is seen.
+  logic                         hold_grant;
+
+  assign hold_grant = inject_pending || (in_valid_r && !flit_credited);
+
   // Room for every outstanding credit plus one more
   assign room = (int'(q_count) + int'(inject_pending) + (int'(credits) + 1) * CXS_SLOTS)
                 <= QUEUE_SLOTS;
@@ -185,7 +192,7 @@ module snz_cxs_ingress
     .i_quarantine      (quarantine_nxt),
     .i_port_reset      (i_quarantine_clear),
     .i_room            (room),
-    .i_hold            (inject_pending),
+    .i_hold            (hold_grant),
     .o_cxscrdgnt       (o_cxscrdgnt),
     .o_cxscrdgntchk    (o_cxscrdgntchk),
     .o_cxsactiveack    (o_cxsactiveack),
