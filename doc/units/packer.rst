@@ -365,35 +365,16 @@ The fill measured with seed 1 is given below.
 7.2.7 Timing
 ============
 
-The depth of the selection was measured on generic gates with Yosys
-(``read_slang -D SYNTHESIS``, ``synth -flatten``,
-``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, ``ltp -noff``) on the large build. The
-longest path is 55 gates, from ``i_q_count`` through the run limit, the position
-network and the take to ``in_group_r``. That mapping recovers area and turns the
-prefix and suffix reductions of the run limit and the position sums into chains
-(a 14-input prefix AND alone maps to 13 gates in series). The unit alone at
-600 MHz in the ASAP7 flow at the slow corner is given below, with 30 percent of
-the period taken outside the block on every input and output.
+Every path of the selection starts at a register of the packer or at a queue
+output, which is a flop in the ingress, and ends at a register of the packer.
+The longest runs from ``flight_r`` through the view select, the run limit, the
+position network and the take to ``take_r``, ``in_group_r`` and the credit and
+deficit registers. The take then reaches the ingress from ``take_r`` and lands
+only in the queue's next-state logic, so the loop through both units is broken
+into two register-to-register paths.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Slack
-   * - Register to register
-     - +297 ps
-   * - Worst, ``i_q_count`` to ``o_q_take``
-     - -548 ps
-
-Every failing path starts at an input, since register-to-register paths meet
-timing. With 500 ps taken outside the block on each side, the path from
-``i_q_count`` to ``o_q_take`` has 667 ps and needs about 1,215 ps. The take to every ingress queue is computed in the same
-clock from the queue head and pops the queue at the clock edge, so the path from the ingress head
-registers through the run limit and the position network into the ingress pop
-logic is the critical path of the pair. Registering the take would need the
-ingress to present its queue net of the take already registered, which moves
-the same pop multiplexer in front of the run limit and does not shorten the
-loop.
+The slack of the unit alone at 600 MHz with this structure
+(``make synth-unit UNIT=snz_packer``) has not been measured yet.
 
 7.2.8 Limits
 ============
