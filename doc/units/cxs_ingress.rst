@@ -220,13 +220,15 @@ STOP with no credits.
 --------------------
 
 A credit is granted in a clock when the port will be in RUN, the link is
-active, the port is not quarantined, no closing slot is pending, fewer than
-15 credits remain outstanding after this clock's uses, and the queue has
-room for every outstanding credit plus this one:
+active, the port is not quarantined, no closing slot is pending, no flit
+without a credit is being checked (its closing slot is not yet counted),
+fewer than 15 credits remain outstanding after this clock's uses, and the
+queue has room for every outstanding credit plus this one:
 
 ``o_q_count + (credits + 1) * slots_per_flit <= QUEUE_SLOTS``
 
-The grant is registered and is only ever driven in RUN. With 15 credits of
+The grant is registered and is only ever driven in RUN. The check bits of
+CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT have their own flops beside them. With 15 credits of
 4 slots the large queue keeps 52 slots for a whole 32-slot group and a
 14-slot take.
 
