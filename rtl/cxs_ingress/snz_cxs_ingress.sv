@@ -10,7 +10,9 @@ module snz_cxs_ingress
   parameter int unsigned CXS_CNTL_W  = 36,
   parameter int unsigned QUEUE_SLOTS = 112,
   parameter bit          CXS_CHECK   = 1'b1,
-  parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1)
+  parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
+  localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
+  localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
@@ -41,11 +43,12 @@ module snz_cxs_ingress
   input  logic                                 i_link_active,
   input  logic                                 i_quarantine_clear,
 
-  // Slot queue towards the packer
-  output slot_t [PAYLOAD_SLOTS-1:0]            o_q_slots,
+  // Slot queue towards the packer, every output from a flop
+  output slot_t [VIEW_SLOTS-1:0]               o_q_slots,
   output logic [COUNT_W-1:0]                   o_q_count,
-  output logic                                 o_q_grp_valid,
-  output logic [GROUP_LEN_W-1:0]               o_q_grp_len,
+  output logic [AVAIL_N:1]                     o_q_avail,
+  output logic [PAYLOAD_SLOTS:0]               o_q_grp_valid,
+  output logic [PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] o_q_grp_len,
   input  logic [TAKE_W-1:0]                    i_q_take,
 
   // Status
@@ -164,6 +167,13 @@ module snz_cxs_ingress
   logic                         flit_credited;
   logic                         credit_error;
 
+  // A flit without a credit may still inject a closing slot in the next
+  // clock, which the room term does not yet count, so no grant is made in
+  // the clock in which it is seen.
+  logic                         hold_grant;
+
+  assign hold_grant = inject_pending || (in_valid_r && !flit_credited);
+
   // Room for every outstanding credit plus one more
   assign room = (int'(q_count) + int'(inject_pending) + (int'(credits) + 1) * CXS_SLOTS)
                 <= QUEUE_SLOTS;
@@ -182,10 +192,13 @@ module snz_cxs_ingress
     .i_quarantine      (quarantine_nxt),
     .i_port_reset      (i_quarantine_clear),
     .i_room            (room),
-    .i_hold            (inject_pending),
+    .i_hold            (hold_grant),
     .o_cxscrdgnt       (o_cxscrdgnt),
+    .o_cxscrdgntchk    (o_cxscrdgntchk),
     .o_cxsactiveack    (o_cxsactiveack),
+    .o_cxsactiveackchk (o_cxsactiveackchk),
     .o_cxsdeacthint    (o_cxsdeacthint),
+    .o_cxsdeacthintchk (o_cxsdeacthintchk),
     .o_state           (state),
     .o_credits         (credits),
     .o_flit_credited   (flit_credited),
@@ -193,9 +206,6 @@ module snz_cxs_ingress
     .o_req_parity_err  (req_parity_err)
   );
 
-  assign o_cxscrdgntchk    = !o_cxscrdgnt;
-  assign o_cxsactiveackchk = !o_cxsactiveack;
-  assign o_cxsdeacthintchk = !o_cxsdeacthint;
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -267,6 +277,7 @@ module snz_cxs_ingress
     .i_seal       (seal),
     .o_slots      (o_q_slots),
     .o_count      (q_count),
+    .o_avail      (o_q_avail),
     .o_grp_valid  (o_q_grp_valid),
     .o_grp_len    (o_q_grp_len),
     .i_take       (take),
