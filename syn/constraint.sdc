@@ -1,11 +1,12 @@
 # =============================================================================
 # constraint.sdc
-# Clocks and port delays of the adapter
+# Clocks and port delays of the adapter and its units
 # =============================================================================
 
 # -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
+# The flow reads the synthesis clock period from the first line that sets it.
 set clk_period  1667
 set pclk_period 10000
 
@@ -17,18 +18,22 @@ if {[llength $pclk_port] > 0} {
 }
 
 # -----------------------------------------------------------------------------
-# Port delays
+# Design and port groups
 # -----------------------------------------------------------------------------
-# Share of the period taken outside the block
-set io_max_share 0.30
-set in_min       50
-set out_min      -30
+set snz_design snz_d2d_top
+if {[info exists ::env(DESIGN_NAME)]} {
+  set snz_design $::env(DESIGN_NAME)
+}
+set snz_top [expr {$snz_design eq "snz_d2d_top"}]
 
 # APB port and its reset belong to i_pclk, every other port to i_clk
 set pclk_patterns {i_presetn i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
                    o_prdata* o_pready o_pslverr}
 
-proc snz_in_pclk {port patterns} {
+# Unit ports that are pins of the adapter keep the chip budget in a unit run
+set chip_patterns {i_cxs* o_cxs* i_phy_* o_phy_* i_sb_rx_* o_sb_tx_* o_irq}
+
+proc snz_match {port patterns} {
   set name [get_full_name $port]
   foreach pattern $patterns {
     if {[string match $pattern $name]} {
@@ -42,27 +47,129 @@ set clk_inputs   {}
 set clk_outputs  {}
 set pclk_inputs  {}
 set pclk_outputs {}
+set unit_inputs  {}
+set unit_outputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[snz_in_pclk $port $pclk_patterns]} {
+  if {[snz_match $port $pclk_patterns]} {
     lappend pclk_inputs $port
-  } else {
+  } elseif {$snz_top || [snz_match $port $chip_patterns]} {
     lappend clk_inputs $port
+  } else {
+    lappend unit_inputs $port
   }
 }
 foreach port [all_outputs] {
-  if {[snz_in_pclk $port $pclk_patterns]} {
+  if {[snz_match $port $pclk_patterns]} {
     lappend pclk_outputs $port
-  } else {
+  } elseif {$snz_top || [snz_match $port $chip_patterns]} {
     lappend clk_outputs $port
+  } else {
+    lappend unit_outputs $port
   }
 }
 
-set clk_io_max [expr {$clk_period * $io_max_share}]
-set_input_delay  -max $clk_io_max -clock clk $clk_inputs
-set_input_delay  -min $in_min     -clock clk $clk_inputs
-set_output_delay -max $clk_io_max -clock clk $clk_outputs
-set_output_delay -min $out_min    -clock clk $clk_outputs
+# -----------------------------------------------------------------------------
+# Chip boundary delays
+# -----------------------------------------------------------------------------
+# Share of the period taken outside the adapter
+set io_max_share 0.30
+set in_min       50
+set out_min      -30
 
+set clk_io_max [expr {$clk_period * $io_max_share}]
+if {[llength $clk_inputs] > 0} {
+  set_input_delay  -max $clk_io_max -clock clk $clk_inputs
+  set_input_delay  -min $in_min     -clock clk $clk_inputs
+}
+if {[llength $clk_outputs] > 0} {
+  set_output_delay -max $clk_io_max -clock clk $clk_outputs
+  set_output_delay -min $out_min    -clock clk $clk_outputs
+}
+
+# -----------------------------------------------------------------------------
+# Unit boundary delays
+# -----------------------------------------------------------------------------
+# Every signal between units leaves its unit from a register. An input is
+# therefore valid one clock-to-output time after the edge, and an output may
+# take no more than that time, so that any logic behind an output fails.
+set unit_launch 250
+set unit_in_max  $unit_launch
+set unit_out_max [expr {$clk_period - $unit_launch}]
+
+if {[llength $unit_inputs] > 0} {
+  set_input_delay  -max $unit_in_max  -clock clk $unit_inputs
+  set_input_delay  -min $in_min       -clock clk $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -max $unit_out_max -clock clk $unit_outputs
+  set_output_delay -min $out_min      -clock clk $unit_outputs
+}
+
+# -----------------------------------------------------------------------------
+# Unit boundary exceptions
+# -----------------------------------------------------------------------------
+# Each row is a combinational path between two units: the module, its port,
+# the direction seen from that module, and the time after the clock edge by
+# which the signal must be valid. Both ends use the same time.
+#
+# Stream pop from the egress into the unpacker head. The pop is the ready of
+# the registered head window, which the unpacker reloads at the popped
+# position in the same clock. A registered pop would leave the window stale
+# for one clock and cost one clock of lane-to-egress latency.
+#
+# Payload ready from link_tx into the packer's output and skid registers.
+# An acknowledge frees its retry entry in the clock it arrives and that entry
+# can be written in the same clock, which the 128-clock round trip needs, and
+# a NAK blocks the take of its own clock so that the one-port buffer can read.
+#
+# NAK sent from link_tx into link_rx. It is one gate from registers on the
+# flit tick, the link state and the pending NAK. A registered copy would show
+# the NAK still pending in the next clock, which in the large build sends it
+# twice and restarts the far replay.
+set unit_exceptions {
+  snz_cxs_egress  o_str_pop         out  750
+  snz_unpacker    i_str_pop         in   750
+  snz_link_tx     o_pay_ready       out  667
+  snz_packer      i_pay_ready       in   667
+  snz_link_tx     o_local_nak_sent  out  417
+  snz_link_rx     i_local_nak_sent  in   417
+}
+
+proc snz_ports_named {ports name} {
+  set found {}
+  foreach port $ports {
+    regsub {\[.*$} [get_full_name $port] {} base
+    if {$base eq $name} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+if {!$snz_top} {
+  foreach {module name direction valid} $unit_exceptions {
+    if {$module ne $snz_design} {
+      continue
+    }
+    if {$direction eq "in"} {
+      set ports [snz_ports_named $unit_inputs $name]
+      if {[llength $ports] == 0} {
+        error "no input $name on $module"
+      }
+      set_input_delay -max $valid -clock clk $ports
+    } else {
+      set ports [snz_ports_named $unit_outputs $name]
+      if {[llength $ports] == 0} {
+        error "no output $name on $module"
+      }
+      set_output_delay -max [expr {$clk_period - $valid}] -clock clk $ports
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# APB clock domain
+# -----------------------------------------------------------------------------
 if {[llength $pclk_port] > 0} {
   set pclk_io_max [expr {$pclk_period * $io_max_share}]
   if {[llength $pclk_inputs] > 0} {
@@ -74,9 +181,6 @@ if {[llength $pclk_port] > 0} {
     set_output_delay -min $out_min     -clock pclk $pclk_outputs
   }
 
-  # ---------------------------------------------------------------------------
-  # Exceptions
-  # ---------------------------------------------------------------------------
   # Paths between the clocks are not timed because the clocks have no phase
   # relation. Every crossing must therefore pass through snz_sync_bit, or carry
   # data held stable until a synchronized request is acknowledged.

@@ -23,15 +23,22 @@ foreach reset {i_rst_n i_presetn} {
 # Cell and macro counts
 # -----------------------------------------------------------------------------
 set cells  0
+set flops  0
 set macros 0
+set area   0.0
+set dbu    [[ord::get_db_tech] getDbUnitsPerMicron]
 set macro_masters [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
   if {[$master isBlock]} {
     incr macros
     dict incr macro_masters [$master getName]
   } else {
     incr cells
+    if {[regexp {^(DFF|SDF|ASYNC_DFF)} [$master getName]]} {
+      incr flops
+    }
   }
 }
 
@@ -51,15 +58,22 @@ if {[llength $rows] == 0} {
   error "no constrained path at corner $corner"
 }
 
-# Register to register alone, free of the port delay budget
-set reg_ends [find_timing_paths -path_delay max -corner $corner -sort_by_slack \
-                -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-                -group_path_count 1 -endpoint_path_count 1]
-set reg_wns none
-foreach end [lrange $reg_ends 0 0] {
-  set reg_wns "[format %.1f [get_property $end slack]] ps from\
-    [get_full_name [get_property $end startpoint]] to [get_full_name [get_property $end endpoint]]"
+# Worst path of one kind, free of the others: register to register, input to
+# register, register to output and input to output
+proc snz_worst {corner from to} {
+  set ends [find_timing_paths -path_delay max -corner $corner -sort_by_slack \
+              -from $from -to $to -group_path_count 1 -endpoint_path_count 1]
+  foreach end [lrange $ends 0 0] {
+    return "[format %.1f [get_property $end slack]] ps from\
+      [get_full_name [get_property $end startpoint]] to [get_full_name [get_property $end endpoint]]"
+  }
+  return none
 }
+
+set reg_wns [snz_worst $corner [all_registers -clock_pins] [all_registers -data_pins]]
+set in_wns  [snz_worst $corner [all_inputs -no_clocks] [all_registers -data_pins]]
+set out_wns [snz_worst $corner [all_registers -clock_pins] [all_outputs]]
+set thru_wns [snz_worst $corner [all_inputs -no_clocks] [all_outputs]]
 
 set wns        [lindex $rows 0 0]
 set tns        [sta::format_time [sta::total_negative_slack_cmd max] 1]
@@ -75,8 +89,13 @@ puts $summary "clk_period   [format %.0f [get_property [get_clocks clk] period]]
 puts $summary "worst_slack  $wns ps"
 puts $summary "total_neg    $tns ps"
 puts $summary "reg_to_reg   $reg_wns"
+puts $summary "in_to_reg    $in_wns"
+puts $summary "reg_to_out   $out_wns"
+puts $summary "in_to_out    $thru_wns"
 puts $summary "failing_ends $violations"
 puts $summary "cells        $cells"
+puts $summary "flops        $flops"
+puts $summary "area         [format %.1f $area] um2"
 puts $summary "macros       $macros"
 dict for {name count} $macro_masters {
   puts $summary "macro        $name $count"

@@ -179,7 +179,15 @@ module snz_unpacker_stream
     assign bank_addr[b]    = bank_write[b] ? bank_next_r[b][BANK_A_W:1]
                                            : head_end_r[BANK_A_W:1];
     assign tail_row        = bank_next_r[b][TAIL_W-1:0];
-    assign bank_wdata[b]   = tail_slot_r[tail_row*ROW_SLOTS+:ROW_SLOTS];
+
+    always_comb begin
+      bank_wdata[b] = '0;
+      for (int r = 0; r < TAIL_ROWS; r++) begin
+        if (tail_row == TAIL_W'(r)) begin
+          bank_wdata[b] = tail_slot_r[r*ROW_SLOTS+:ROW_SLOTS];
+        end
+      end
+    end
 
     snz_ram_1p #(
       .DEPTH (BANK_DEPTH),
@@ -225,13 +233,31 @@ module snz_unpacker_stream
     end
   end
 
+  // Row selects are decoded per tail row. An indexed write of the whole tail
+  // inside the window loop maps to one full-width shifter per slot, which
+  // stalls synthesis.
   always_comb begin
     tail_slot_nxt = tail_slot_r;
-    for (int i = 0; i < WIN_ROWS; i++) begin
-      for (int p = 0; p < ROW_SLOTS; p++) begin
-        if (win_valid_r[i*ROW_SLOTS+p] && !win_to_head[i]) begin
-          tail_slot_nxt[int'(win_row[i][TAIL_W-1:0])*ROW_SLOTS+p] = win_slot_r[i*ROW_SLOTS+p];
+    for (int r = 0; r < TAIL_ROWS; r++) begin
+      for (int i = 0; i < WIN_ROWS; i++) begin
+        for (int p = 0; p < ROW_SLOTS; p++) begin
+          if (win_valid_r[i*ROW_SLOTS+p] && !win_to_head[i]
+              && (win_row[i][TAIL_W-1:0] == TAIL_W'(r))) begin
+            tail_slot_nxt[r*ROW_SLOTS+p] = win_slot_r[i*ROW_SLOTS+p];
+          end
         end
+      end
+    end
+  end
+
+  // Taken-over row
+  slot_t [ROW_SLOTS-1:0]       bypass_row;
+
+  always_comb begin
+    bypass_row = '0;
+    for (int r = 0; r < TAIL_ROWS; r++) begin
+      if (bypass_tail_row == TAIL_W'(r)) begin
+        bypass_row = tail_slot_r[r*ROW_SLOTS+:ROW_SLOTS];
       end
     end
   end
@@ -246,7 +272,7 @@ module snz_unpacker_stream
           head_write[h*ROW_SLOTS+p]    = 1'b1;
         end
         if (alloc_bypass && (alloc_bank == h[0]) && bypass_mask[p]) begin
-          head_slot_nxt[h*ROW_SLOTS+p] = tail_slot_r[int'(bypass_tail_row)*ROW_SLOTS+p];
+          head_slot_nxt[h*ROW_SLOTS+p] = bypass_row[p];
           head_write[h*ROW_SLOTS+p]    = 1'b1;
         end
         for (int i = 0; i < WIN_ROWS; i++) begin
@@ -274,29 +300,63 @@ module snz_unpacker_stream
   // ---------------------------------------------------------------------------
   // Head window towards the egress
   // ---------------------------------------------------------------------------
-  logic [CXS_SLOTS-1:0]        out_valid;
+  // The window is loaded from the next head state at the read position after
+  // this clock's pop, so it always shows the head slots from rd_r onward.
+  logic [HEAD_W-1:0]           rd_slot_nxt;
+  slot_t [CXS_SLOTS-1:0]       out_slot_nxt;
+  logic [CXS_SLOTS-1:0]        out_valid_nxt;
   logic [CXS_SLOTS-1:0]        out_run;
+  logic [POP_W-1:0]            out_count_nxt;
+  slot_t [CXS_SLOTS-1:0]       out_slot_r;
+  logic [POP_W-1:0]            out_count_r;
   logic [POP_W-1:0]            popped_group_ends;
+  ptr_t                        group_ends_nxt;
+  logic                        group_ready_r;
+
+  assign rd_slot_nxt = rd_r[HEAD_W-1:0] + HEAD_W'(i_pop);
 
   always_comb begin
     for (int j = 0; j < CXS_SLOTS; j++) begin
-      o_slots[j]   = head_slot_r[rd_r[HEAD_W-1:0]+HEAD_W'(j)];
-      out_valid[j] = head_valid_r[rd_r[HEAD_W-1:0]+HEAD_W'(j)];
+      out_slot_nxt[j]  = head_slot_nxt[rd_slot_nxt+HEAD_W'(j)];
+      out_valid_nxt[j] = head_valid_nxt[rd_slot_nxt+HEAD_W'(j)];
     end
     for (int j = 0; j < CXS_SLOTS; j++) begin
-      out_run[j] = &(out_valid | ~((CXS_SLOTS)'((1 << (j + 1)) - 1)));
+      out_run[j] = &(out_valid_nxt | ~((CXS_SLOTS)'((1 << (j + 1)) - 1)));
     end
-    o_count           = '0;
+    out_count_nxt = '0;
+    for (int j = 0; j < CXS_SLOTS; j++) begin
+      out_count_nxt = out_count_nxt + POP_W'(out_run[j]);
+    end
+  end
+
+  always_comb begin
     popped_group_ends = '0;
     for (int j = 0; j < CXS_SLOTS; j++) begin
-      o_count = o_count + POP_W'(out_run[j]);
       if (j < int'(i_pop)) begin
-        popped_group_ends = popped_group_ends + POP_W'(o_slots[j].tag.group_end);
+        popped_group_ends = popped_group_ends + POP_W'(out_slot_r[j].tag.group_end);
       end
     end
   end
 
-  assign o_group_ready = (group_ends_r != '0);
+  assign group_ends_nxt = group_ends_r + ptr_t'(win_group_ends_r) - ptr_t'(popped_group_ends);
+
+  always_ff @(posedge i_clk) begin
+    out_slot_r <= out_slot_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      out_count_r   <= '0;
+      group_ready_r <= 1'b0;
+    end else begin
+      out_count_r   <= out_count_nxt;
+      group_ready_r <= (group_ends_nxt != '0);
+    end
+  end
+
+  assign o_slots       = out_slot_r;
+  assign o_count       = out_count_r;
+  assign o_group_ready = group_ready_r;
   assign o_freed       = rd_r[FREED_W-1:0];
 
   // ---------------------------------------------------------------------------
@@ -323,7 +383,7 @@ module snz_unpacker_stream
         read_pending_r[b] <= alloc_read && (alloc_bank == b[0]);
       end
       head_valid_r   <= head_valid_nxt;
-      group_ends_r   <= group_ends_r + ptr_t'(win_group_ends_r) - ptr_t'(popped_group_ends);
+      group_ends_r   <= group_ends_nxt;
     end
   end
 
@@ -347,6 +407,9 @@ module snz_unpacker_stream
   snz_tail_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tail_rows <= $signed(RPTR_W'(TAIL_BOUND)))
     else $error("snz_unpacker_stream: tail holds %0d rows, bound %0d", tail_rows, TAIL_BOUND);
+
+  snz_window_is_head : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_count == '0) || (o_slots[0] == head_slot_r[rd_r[HEAD_W-1:0]]));
 
   snz_pop_le_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_pop <= o_count);
