@@ -107,8 +107,11 @@ those of another.
 Each lane writes its aligned word and a marker flag into a 9-entry flop FIFO
 at a shared write pointer and reads it ``delay`` entries behind. A delay of
 zero bypasses the FIFO. Once the deskewed markers of every used lane appear
-in the same clock, ``o_rx_aligned`` is asserted. It stays asserted while the
-receive mode is ALIGN or DATA and is cleared by any other mode.
+in the same clock, ``o_rx_aligned`` is asserted in the next clock. It stays
+asserted while the receive mode is ALIGN or DATA and is cleared by any other
+mode. It is registered from the next state of the deskew control, as
+``o_rx_prbs_fail`` is from the next lock and count of its checker, so every
+output of the unit leaves from a register.
 
 The deskewed words pass through the inverse map, where logical lane ``i``
 takes the physical lane selected for it by ``i_rx_fail_map``. In the small

@@ -58,6 +58,13 @@ consuming it. Every header receives ``i_local_ack``, ``i_local_nak`` and
 asserted in the tick clock of a flit that carries the NAK, so that the
 receive side can clear its request before the next flit is built.
 
+``o_pay_ready`` and ``o_local_nak_sent`` are the two outputs that do not leave
+from a register. A registered ready would delay by one clock both the reuse of
+a retry entry freed by an acknowledge and the block of a take by a starting
+replay, and a registered NAK-sent flag would leave the NAK pending for one more
+flit. Their budgets are given in section 11.3. Every other output, the flit
+included, comes from a register.
+
 The retry window is counted as the number of data flits sent but not yet
 acknowledged (``outstanding``). A new data flit is allowed when this number is
 below RETRY_DEPTH (128 in the large build, 32 in the small build). A far

@@ -55,9 +55,12 @@ Port                      Direction  Meaning
 ``o_fatal``               out        Fatal link error, held until ``i_link_up`` falls.
 ========================  =========  ==========================================
 
-``i_str_pop[p]`` must not exceed ``o_str_count[p]``. The head outputs are
-driven from the head flops through a row-wide select, and the pop acts at the
-same clock edge.
+``i_str_pop[p]`` must not exceed ``o_str_count[p]``. ``o_str_slots``,
+``o_str_count`` and ``o_str_group_ready`` are driven from registers. The pop
+acts at the same clock edge, and in that clock the output window is loaded from
+the next head state at the popped position. The pop is therefore the one
+combinational input of the egress side, and it has its own budget in the
+synthesis constraints (section 11.3).
 
 7.4.3 Operation
 ===============
@@ -98,11 +101,19 @@ row's own bank to find where the row is.
 7.4.3.4 Egress side and credits
 -------------------------------
 
-``o_str_count`` is the number of consecutive valid head slots from the read
-pointer, up to CXS_SLOTS. ``o_freed[s]`` is the low 11 bits of the read pointer
-and advances by every pop. ``o_str_group_ready`` is set while a counter of
-buffered group-end slots is not zero. The counter includes a slot once the slot
-has been written into the tail or the head.
+The output window holds CXS_SLOTS slots. In every clock it is loaded with the
+slots of the next head state that start at the read pointer after the pop, and
+``o_str_count`` with the number of consecutive valid slots among them. The
+window therefore shows the same slots as a select from the head flops would,
+with no added clock. ``o_freed[s]`` is the low 11 bits of the read pointer and
+advances by every pop. ``o_str_group_ready`` is registered from the next value
+of a counter of buffered group-end slots, and is set while that value is not
+zero. The counter includes a slot once the slot has been written into the tail
+or the head.
+
+The tail is written through a decode of its row number per tail row. An
+indexed write of the whole tail inside the window loop maps to one shifter of
+the full tail width per slot, which stalls synthesis.
 
 7.4.3.5 Throughput
 ------------------
@@ -181,6 +192,8 @@ Assertion                    Property
 ===========================  ===================================================
 ``snz_tail_capacity``        Tail rows within the tail size.
 ``snz_tail_bound``           Tail rows within the bound of section 7.4.4.
+``snz_window_is_head``       The first window slot equals the head slot at the
+                             read pointer whenever the count is not zero.
 ``snz_pop_le_count``         A pop never exceeds the shown count.
 ``snz_pool_bound``           Buffered slots never exceed the pool.
 ``snz_head_rows``            The head never holds more than two rows.

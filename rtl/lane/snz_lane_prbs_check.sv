@@ -50,35 +50,57 @@ module snz_lane_prbs_check
   // A run of PRBS_LOCK_WORDS good words locks the checker. From then on every
   // bad word counts, and the count saturates.
   logic [PRBS_RUN_W-1:0]   run_r;
+  logic [PRBS_RUN_W-1:0]   run_nxt;
   logic                    locked_r;
+  logic                    locked_nxt;
   logic [PRBS_ERROR_W-1:0] errors_r;
+  logic [PRBS_ERROR_W-1:0] errors_nxt;
+  logic                    fail_r;
 
+  always_comb begin
+    run_nxt    = run_r;
+    locked_nxt = locked_r;
+    errors_nxt = errors_r;
+    if (start_r) begin
+      run_nxt    = '0;
+      locked_nxt = 1'b0;
+      errors_nxt = '0;
+    end else if (enable_r) begin
+      if (!locked_r) begin
+        run_nxt    = good_r ? run_r + 1'b1 : '0;
+        locked_nxt = good_r && (run_r == PRBS_RUN_W'(PRBS_LOCK_WORDS - 1));
+      end else if (!good_r && (errors_r != '1)) begin
+        errors_nxt = errors_r + 1'b1;
+      end
+    end
+  end
+
+  // The fail flag is registered from the next state, so it leaves the unit
+  // from a flop without lagging the count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r    <= '0;
       locked_r <= 1'b0;
       errors_r <= '0;
-    end else if (start_r) begin
-      run_r    <= '0;
-      locked_r <= 1'b0;
-      errors_r <= '0;
-    end else if (enable_r) begin
-      if (!locked_r) begin
-        run_r    <= good_r ? run_r + 1'b1 : '0;
-        locked_r <= good_r && (run_r == PRBS_RUN_W'(PRBS_LOCK_WORDS - 1));
-      end else if (!good_r && (errors_r != '1)) begin
-        errors_r <= errors_r + 1'b1;
-      end
+      fail_r   <= 1'b1;
+    end else begin
+      run_r    <= run_nxt;
+      locked_r <= locked_nxt;
+      errors_r <= errors_nxt;
+      fail_r   <= !locked_nxt || (errors_nxt > PRBS_ERROR_W'(PRBS_ERROR_LIMIT));
     end
   end
 
-  assign o_fail   = !locked_r || (errors_r > PRBS_ERROR_W'(PRBS_ERROR_LIMIT));
+  assign o_fail   = fail_r;
   assign o_errors = errors_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  snz_prbs_fail_state: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fail == (!locked_r || (errors_r > PRBS_ERROR_W'(PRBS_ERROR_LIMIT))));
+
   snz_prbs_errors_only_locked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (errors_r != $past(errors_r)) && !$past(start_r) |-> $past(locked_r) && $past(enable_r));
 

@@ -162,42 +162,54 @@ module snz_lane_rx
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deskew_r <= DESKEW_WAIT;
-    end else if (!hold) begin
-      deskew_r <= DESKEW_WAIT;
+  deskew_state_e deskew_nxt;
+  logic          aligned_r;
+
+  always_comb begin
+    deskew_nxt = deskew_r;
+    if (!hold) begin
+      deskew_nxt = DESKEW_WAIT;
     end else begin
       unique case (deskew_r)
         DESKEW_WAIT: begin
           if (search && all_locked && quiet) begin
-            deskew_r <= DESKEW_MEASURE;
+            deskew_nxt = DESKEW_MEASURE;
           end
         end
         DESKEW_MEASURE: begin
           if (!all_locked || any_overflow) begin
-            deskew_r <= DESKEW_WAIT;
+            deskew_nxt = DESKEW_WAIT;
           end else if (all_arrived) begin
-            deskew_r <= DESKEW_SETTLE;
+            deskew_nxt = DESKEW_SETTLE;
           end
         end
         DESKEW_SETTLE: begin
           if (!all_locked) begin
-            deskew_r <= DESKEW_WAIT;
+            deskew_nxt = DESKEW_WAIT;
           end else if (!capture_r && any_word_marker) begin
-            deskew_r <= all_word_marker ? DESKEW_DONE : DESKEW_WAIT;
+            deskew_nxt = all_word_marker ? DESKEW_DONE : DESKEW_WAIT;
           end
         end
         DESKEW_DONE: begin
         end
         default: begin
-          deskew_r <= DESKEW_WAIT;
+          deskew_nxt = DESKEW_WAIT;
         end
       endcase
     end
   end
 
-  assign o_aligned = (deskew_r == DESKEW_DONE);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deskew_r  <= DESKEW_WAIT;
+      aligned_r <= 1'b0;
+    end else begin
+      deskew_r  <= deskew_nxt;
+      aligned_r <= (deskew_nxt == DESKEW_DONE);
+    end
+  end
+
+  assign o_aligned = aligned_r;
 
   // ---------------------------------------------------------------------------
   // Beat phase
