@@ -93,10 +93,16 @@ Yosys's ABC can hang on a long temporary path.
 ================
 
 ``i_clk`` is constrained at 1667 ps (600 MHz) and ``i_pclk`` at 10000 ps
-(100 MHz). Every input and output has its own minimum and maximum delay
-against the clock of its domain, as listed below. The APB port and
-``i_presetn`` belong to ``i_pclk``, and every other port, ``o_irq``
-included, belongs to ``i_clk``.
+(100 MHz). The APB port and ``i_presetn`` belong to ``i_pclk``, and every other
+port, ``o_irq`` included, belongs to ``i_clk``. The constraint file reads the
+design name from the flow, so one file serves the top level and every unit.
+
+11.3.1 Chip boundary
+--------------------
+
+The ports of ``snz_d2d_top`` have the budgets below. A unit run gives the same
+budgets to its ports that are pins of the adapter (the CXS pins, the PHY lanes
+and sideband, ``o_irq`` and the APB port).
 
 ================  ================  ===============================================================
 Delay             Value             Reason
@@ -109,7 +115,54 @@ Output maximum    30 % of period    Wire and setup time of the receiving block
 Output minimum    -30 ps            Hold time of a receiving register
 ================  ================  ===============================================================
 
-The constraint file contains one exception, which is listed below.
+11.3.2 Unit boundaries
+----------------------
+
+Every signal between two units of the top level leaves its unit from a
+register, so that each unit closes timing alone. A unit run checks this rule
+with the budgets below, in which an input is valid one clock-to-output time
+after the edge and an output must be valid by that same time. Any logic of
+more than a few gates behind an output register therefore fails the run.
+
+================  ================  ===============================================================
+Delay             Value             Reason
+================  ================  ===============================================================
+Input maximum     250 ps            Clock-to-output of the register in the driving unit and its
+                                    wire
+Output maximum    1417 ps           Leaves 250 ps after the edge, the same clock-to-output time
+Minimum delays    50 ps, -30 ps     As on the chip boundary
+================  ================  ===============================================================
+
+The paths below are the allowed exceptions. Each is combinational between two
+units, and the output and the input of the same name with ``i_`` are both
+constrained to the time after the clock edge given in the table.
+
+======================  =======================  ======  ================================================================
+Output                  Units                    Valid   Reason
+                                                 by
+======================  =======================  ======  ================================================================
+``o_str_pop``           cxs_egress to unpacker   750 ps  The pop is the ready of the unpacker's registered head window,
+                                                         which is reloaded at the popped position in the same clock. A
+                                                         registered pop would show a stale window for one clock and cost
+                                                         one clock of lane-to-egress latency.
+``o_pay_ready``         link_tx to packer        667 ps  The ready goes only into the packer's output register and its
+                                                         skid entry. A retry entry freed by an acknowledge is reused in
+                                                         the clock the acknowledge arrives, which the 128-clock round
+                                                         trip needs, and a starting replay blocks the take of its own
+                                                         clock so that the one-port retry buffer can read.
+``o_local_nak_sent``    link_tx to link_rx       417 ps  One gate from the registers of the flit tick, the link state and
+                                                         the pending NAK. A registered copy would leave the NAK pending
+                                                         for one more clock, so the large build would send it twice and
+                                                         restart the far replay.
+======================  =======================  ======  ================================================================
+
+The top level keeps only the chip boundary budgets, and its unit boundaries are
+timed as internal paths.
+
+11.3.3 Other exceptions
+-----------------------
+
+The constraint file contains one more exception, which is listed below.
 
 ==========================================  =====================================================
 Exception                                   Reason
@@ -124,13 +177,42 @@ The timing run before placement also leaves out paths from ``i_rst_n`` and
 are timed by the layout flow after clock tree synthesis. This setting is in
 ``syn/sta.tcl`` and is not part of the constraint file.
 
-Note that a unit synthesized alone sees the port delays above on its internal
-interfaces. Where the driving unit has a register at its output, the real
-input delay is a clock-to-output time near 100 ps, so the input paths of a unit
-run are pessimistic by about 400 ps. The register-to-register slack in each
-summary is free of this budget.
+11.4 Unit boundary audit
+========================
 
-11.4 Results
+The outputs of the eight units were read in the RTL against the rule of
+section 11.3.2. The outputs that do not leave from a register are listed
+below. Every other output of every unit is a register output.
+
+=================  =============================================  ================================================
+Unit               Output                                         State
+=================  =============================================  ================================================
+``cxs_ingress``    ``o_cxscrdgntchk``, ``o_cxsactiveackchk``,     Inverter behind the register of the signal, on
+                   ``o_cxsdeacthintchk``                          adapter pins. Open.
+``packer``         ``o_q_take``                                   Combinational from the run selection, the take
+                                                                  loop into the ingress queue. Open, the loop is
+                                                                  being redesigned.
+``link_tx``        ``o_pay_ready``, ``o_local_nak_sent``          Listed exceptions (section 11.3.2).
+``link_rx``        None
+``unpacker``       None                                           ``o_str_slots``, ``o_str_count`` and
+                                                                  ``o_str_group_ready`` are registered from the
+                                                                  next head state.
+``cxs_egress``     ``o_str_pop``                                  Listed exception (section 11.3.2).
+``lane``           None                                           ``o_rx_aligned`` and ``o_rx_prbs_fail`` are
+                                                                  registered from their next state.
+``link_mgr``       ``o_link_up``, ``o_link_active``,              Decodes of the state register. Open.
+                   ``o_retrain``
+``link_mgr``       ``o_tx_mode``, ``o_rx_mode``                   Decode of the state and step registers. Open.
+``link_mgr``       ``o_prdata``, ``o_pslverr``                    Gated by ``pready_r`` on APB pins. Open.
+=================  =============================================  ================================================
+
+The open items keep their present timing once each decode or check bit is
+computed from the next state and registered, so none of them changes a
+latency. The decodes of the link manager are small enough to meet the unit
+budget, so the unit run does not flag them, but ``o_link_up`` drives the flush
+of most of the adapter and is the one that matters for the top level.
+
+11.5 Results
 ============
 
 The results below are from synthesis at the slow corner (``WC``, 0.63 V,
@@ -178,7 +260,7 @@ not yet in the RTL. The wrapper alone at the size of that buffer (128 by
 macros, which the unit will contain once replay reads the buffer.
 
 
-11.5 Failing paths
+11.6 Failing paths
 ==================
 
 Only ``snz_packer`` fails at the unit level. Its register-to-register paths
@@ -216,7 +298,7 @@ take so that the queue pops one clock later, which requires it to offset the
 queue head and count it sees by the slots of the take still in flight.
 
 
-11.6 Not run
+11.7 Not run
 ============
 
 The items below were not run, and no figure in this section stands for them.

@@ -15,14 +15,14 @@ UNIT_PARAMS   ?=
 .PHONY: synth synth-unit
 
 # -----------------------------------------------------------------------------
-# Flow call for one design: $(1) module, $(2) top parameters
+# Flow call for one design: $(1) module, $(2) top parameters, $(3) flow settings
 # -----------------------------------------------------------------------------
 # TMPDIR is short because yosys-abc can hang on a long one.
 define syn_run
 	@rm -rf $(SYN_DIR)/$(1)
 	@mkdir -p $(SYN_DIR)/$(1)
 	@start=$$(date +%s); \
-	orfs="env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	orfs="env TMPDIR=/tmp $(3) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(SYN_DIR)/$(1) \
 	  SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) SNZ_REPORT_DIR=$(SYN_DIR)/$(1)"; \
 	$$orfs VERILOG_TOP_PARAMS="$(2)" synth > $(SYN_DIR)/$(1)/synth.log 2>&1 \
@@ -47,5 +47,7 @@ synth-unit:
 # -----------------------------------------------------------------------------
 # Whole large build
 # -----------------------------------------------------------------------------
+# Modules above the platform's size threshold keep their own hierarchy through
+# mapping, so Yosys's passes work on module-sized netlists, not one flat one.
 synth:
-	$(call syn_run,snz_d2d_top,SMALL 0)
+	$(call syn_run,snz_d2d_top,SMALL 0,SYNTH_HIERARCHICAL=1)

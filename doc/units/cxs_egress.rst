@@ -69,7 +69,7 @@ Port                        Direction  Meaning
 ``o_str_pop`` is combinational from the head inputs and the port registers. It
 never depends on a CXS input pin and never exceeds ``i_str_count``. It is the
 one output of the unit that does not leave from a register, and its budget is
-given in section 11.3. The head inputs come from registers in the unpacker.
+given in section 11.3.2. The head inputs come from registers in the unpacker.
 
 7.5.3 Flit formation
 ====================

@@ -62,7 +62,7 @@ receive side can clear its request before the next flit is built.
 from a register. A registered ready would delay by one clock both the reuse of
 a retry entry freed by an acknowledge and the block of a take by a starting
 replay, and a registered NAK-sent flag would leave the NAK pending for one more
-flit. Their budgets are given in section 11.3. Every other output, the flit
+flit. Their budgets are given in section 11.3.2. Every other output, the flit
 included, comes from a register.
 
 The retry window is counted as the number of data flits sent but not yet

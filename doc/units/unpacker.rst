@@ -60,7 +60,7 @@ Port                      Direction  Meaning
 acts at the same clock edge, and in that clock the output window is loaded from
 the next head state at the popped position. The pop is therefore the one
 combinational input of the egress side, and it has its own budget in the
-synthesis constraints (section 11.3).
+synthesis constraints (section 11.3.2).
 
 7.4.3 Operation
 ===============
