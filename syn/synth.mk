@@ -17,6 +17,10 @@ UNIT_PARAMS   ?=
 # -----------------------------------------------------------------------------
 # Flow call for one design: $(1) module, $(2) top parameters, $(3) flow settings
 # -----------------------------------------------------------------------------
+# Every run is hierarchical. Modules above the platform's size threshold keep
+# their own hierarchy through mapping, so each distinct module is optimized
+# and mapped once, and ABC never sees the whole flat netlist. A flat run of
+# the unpacker alone spent more than 17 minutes in ABC on 316,000 gates.
 # TMPDIR is short because yosys-abc can hang on a long one.
 define syn_run
 	@rm -rf $(SYN_DIR)/$(1)
@@ -42,12 +46,10 @@ endef
 # -----------------------------------------------------------------------------
 synth-unit:
 	@test -n "$(UNIT)" || { echo "FAIL synth-unit needs UNIT=<module>"; exit 1; }
-	$(call syn_run,$(UNIT),$(UNIT_PARAMS))
+	$(call syn_run,$(UNIT),$(UNIT_PARAMS),SYNTH_HIERARCHICAL=1)
 
 # -----------------------------------------------------------------------------
 # Whole large build
 # -----------------------------------------------------------------------------
-# Modules above the platform's size threshold keep their own hierarchy through
-# mapping, so Yosys's passes work on module-sized netlists, not one flat one.
 synth:
 	$(call syn_run,snz_d2d_top,SMALL 0,SYNTH_HIERARCHICAL=1)
