@@ -42,9 +42,11 @@ Each run leaves the files below in its folder.
 =================  ====================================================================
 File               Contents
 =================  ====================================================================
-``summary.txt``    Worst setup slack, total negative slack, worst register-to-register
-                   slack, failing endpoints, cell and macro counts, the five worst
-                   paths, run time in seconds and a hash of the sources read
+``summary.txt``    Worst setup slack, total negative slack, the worst path of each kind
+                   (register to register, input to register, register to output,
+                   input to output), failing endpoints, cell, flip-flop and macro
+                   counts, cell area, the five worst paths, run time in seconds and
+                   a hash of the sources read
 ``timing.rpt``     The five worst paths in full, then the five worst
                    register-to-register paths, area and cell usage
 ``synth.log``      Flow log of synthesis
@@ -53,6 +55,16 @@ File               Contents
 
 A run fails, and the target stops with ``FAIL``, when synthesis or timing
 fails or when no slack is reported.
+
+Both targets synthesize hierarchically (``SYNTH_HIERARCHICAL=1``). Modules
+above the platform's size threshold keep their own hierarchy through mapping,
+so ABC maps each of them on its own and never sees the whole flat netlist.
+The slang front end gives every instance its own module, so the four stream
+buffers of the unpacker are still mapped four times, each at a quarter of
+the size. Timing is run on the flattened netlist. A flat
+run of ``snz_unpacker`` alone passed Yosys's coarse and fine passes in 17
+minutes and then spent more than 17 minutes in ABC on 315,938 generic gates
+before it was stopped.
 
 11.2 Flow settings
 ==================

@@ -18,9 +18,9 @@ UNIT_PARAMS   ?=
 # Flow call for one design: $(1) module, $(2) top parameters, $(3) flow settings
 # -----------------------------------------------------------------------------
 # Every run is hierarchical. Modules above the platform's size threshold keep
-# their own hierarchy through mapping, so each distinct module is optimized
-# and mapped once, and ABC never sees the whole flat netlist. A flat run of
-# the unpacker alone spent more than 17 minutes in ABC on 316,000 gates.
+# their own hierarchy through mapping, so ABC never sees the whole flat
+# netlist. A flat run of the unpacker alone spent more than 17 minutes in ABC
+# on 316,000 gates.
 # TMPDIR is short because yosys-abc can hang on a long one.
 define syn_run
 	@rm -rf $(SYN_DIR)/$(1)
