@@ -228,100 +228,108 @@ of most of the adapter and is the one that matters for the top level.
 ============
 
 The results below are from synthesis at the slow corner (``WC``, 0.63 V,
-100 C) at 600 MHz, before placement and with ideal clocks and no wire load.
-Slack after placement and routing can be lower. The run time is the wall
-time of synthesis and timing together on an 8-core machine shared with other
-jobs.
+100 C) at 600 MHz, before placement and with ideal clocks and no wire load,
+with the constraints of section 11.3. Slack after placement and routing can be
+lower. The run time is the wall time of synthesis and timing together on an
+8-core machine that was shared with other jobs at a load average near 100, so
+run times are not comparable between rows.
 
-Every unit was run at its default parameters, which are those of the large
-build. The results are listed below. Worst slack covers every path with the
-port delays of section 11.3, and register-to-register slack covers the paths
-between registers alone. Every run except the first two read a source list
-that added the unit's new files to ``rtl/snz_d2d.f``, which did not yet list
-them (``SYN_FILE_LIST`` set on the command line).
+The table lists every run of the present RTL. The small build's parameters
+were given with ``UNIT_PARAMS``, for example ``UNIT_PARAMS="CXS_DATA_W 256
+CXS_CNTL_W 14"`` for the egress. The first egress run was made before the
+target became hierarchical.
 
-=====================  ===========================================  ========  ========  ========  ========  =======  ======
-Module                 Target                                       Worst     Reg. to   Failing   Cells     Macros   Time
-                                                                    slack     reg.      ends                         (s)
-                                                                    (ps)      (ps)
-=====================  ===========================================  ========  ========  ========  ========  =======  ======
-``snz_crc32``          ``make synth-unit UNIT=snz_crc32``              711.1    1396.3         0    16,654        0     138
-``snz_link_tx``        ``make synth-unit UNIT=snz_link_tx``            312.4    1014.6         0    41,346        0     173
-``snz_link_rx``        ``make synth-unit UNIT=snz_link_rx``            705.5    1148.1         0    43,717        0     213
-``snz_cxs_egress``     ``make synth-unit UNIT=snz_cxs_egress``         231.1    1099.2         0     4,024        0      96
-``snz_packer``         ``make synth-unit UNIT=snz_packer``            -506.6     349.2       473   120,289        0     845
-``snz_lane``           ``make synth-unit UNIT=snz_lane``               162.8     558.3         0   217,160        0    1097
-``snz_link_mgr``       ``make synth-unit UNIT=snz_link_mgr``           708.8     928.5         0     5,552        0      53
-``snz_ram_1p``         ``make synth-unit UNIT=snz_ram_1p``             948.9      none         0         1        8      85
-                       ``UNIT_PARAMS="DEPTH 128 WIDTH 1950"``
-``snz_cxs_ingress``    ``make synth-unit UNIT=snz_cxs_ingress``        191.5     365.7         0   147,420        0    1464
-                       ``SYNTH_MEMORY_MAX_BITS=20000``
-=====================  ===========================================  ========  ========  ========  ========  =======  ======
+==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
+Module              Build  Target                                      Worst     Total     Cells   Flops   Area    Macros  Time
+                                                                       slack     negative                  (um2)           (s)
+                                                                       (ps)      (ps)
+==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
+``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0   5,534   1,208   857.2       0   186
+                           (flat)
+``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616   436.3       0    93
+                           with the small parameters
+==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
 
-``snz_cxs_ingress`` fails in the project's own setting, because its slot
-store (``store_r`` in ``snz_cxs_ingress_queue``, 8 rows of 2,192 bits) is
-inferred as a 17,536-bit memory and the flow refuses it. The figures in the
-table come from a run with the memory limit raised, in which the store is
-built from flip-flops, as the architecture intends. They stand for the unit
-only once the store is written so that it is not inferred as a memory.
+Both egress runs meet the clock with no failing endpoint. The worst large path
+is the listed exception from ``i_str_count`` through the run selection to
+``o_str_pop`` (47.8 ps against its 750 ps budget), and the worst register
+output has 142.5 ps of slack against the 250 ps unit budget. The worst
+register-to-register slack is 927.3 ps (large) and 1016.4 ps (small).
 
-``snz_link_tx`` shows no macro because its retry buffer is removed by
-synthesis. The read data of the buffer is not yet used, because replay is
-not yet in the RTL. The wrapper alone at the size of that buffer (128 by
-1,950 bits, the ``snz_ram_1p`` row) maps it to eight ``fakeram7_256x256``
-macros, which the unit will contain once replay reads the buffer.
+The cell counts of the other units were not measured on the present RTL. The
+table below gives the state of each, and the figures of earlier RTL where
+they exist (flat runs with 30 % port delays, so their slack does not apply to
+the present constraints).
 
+=====================  ===========================================================================
+Module                 State
+=====================  ===========================================================================
+``snz_unpacker``       Large: two attempts, neither finished (section 11.6). Small: not run.
+``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
+``snz_link_tx``        Not run. Earlier RTL without replay, large: 41,346 cells, +312.4 ps.
+``snz_link_rx``        Not run. Earlier RTL without replay, large: 43,717 cells, +705.5 ps.
+``snz_link_mgr``       Large started, not finished when this chapter was written. Small: not run.
+                       Earlier RTL, large: 5,552 cells, +708.8 ps.
+``snz_packer``         Not run. Earlier RTL, large: 120,289 cells, -506.6 ps.
+``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
+=====================  ===========================================================================
 
-11.6 Failing paths
+Only one synthesis ran at a time. With a flat unpacker run of more than half
+an hour and the machine loaded, the remaining units did not fit in the time.
+
+11.6 Synthesis run time
+=======================
+
+Yosys spends its time on the unpacker. Two structures in
+``snz_unpacker_stream`` caused it, and both were rewritten:
+
+* The flop tail was written inside the loop over the incoming window with an
+  index computed from the row number. Each of the 32 window slots became a
+  shifter over the whole 8,896-bit tail, 32 of them per stream. The tail is
+  now written through a decode of its row number per tail row, so each tail
+  slot has a small multiplexer of the window slots that can land on it. The
+  bank write data and the row taken over by the head use the same decode.
+* The head window towards the egress was a select from the 32 head slots at
+  the read pointer. It is now registered (section 7.4), with no change of
+  function or latency.
+
+After the rewrite, a flat run of ``snz_unpacker`` (large) finished Yosys's
+coarse and fine passes in 17 minutes and gave ABC 315,938 generic gates in one
+netlist, where it had not finished after a further 17 minutes (first attempt,
+stopped). The hierarchical run (second attempt) finished the same passes in
+10 minutes and then mapped each stream buffer on its own, at about a fifth of
+the gates. The first stream buffer was mapped in about 6 minutes. The second
+had taken 12 minutes of processor time in 42 minutes of wall time, at a load
+average above 100, when the run was stopped to free the machine for the other
+units. The remaining size is inherent in the buffer: each stream holds about
+18,000 flip-flops (64 tail slots, 32 head slots, a 32-slot window and the
+output window, at 136 bits a slot) with a 32-slot rotator and the row
+multiplexers in front of them.
+
+``make synth`` of the whole large build was started hierarchically on an
+earlier copy of the RTL, which still had the indexed tail write. After two
+hours it had finished the coarse passes and was in the fine passes ahead of
+ABC (section 11.8).
+
+11.7 Failing paths
 ==================
 
-Only ``snz_packer`` fails at the unit level. Its register-to-register paths
-meet timing, and every failing path starts at the queue occupancy input
-``i_q_count``. The worst path is listed below.
+The runs of section 11.5 have no failing path. On earlier RTL the packer
+failed from the ingress queue count through its run selection to the take
+count ``o_q_take`` (-506.6 ps with 30 % port delays). Under the unit budgets
+of section 11.3.2 that path fails by construction until the take leaves the
+packer from a register, which is the open item of section 11.4, and the loop
+through the ingress queue has been timed in no run.
 
-===============================  =========================================================
-Item                             Value
-===============================  =========================================================
-Start                            ``i_q_count[18]`` (occupancy of port 1), 500 ps input delay
-End                              ``o_q_take[4]`` (take of port 1), 500 ps output delay
-Slack                            -506.6 ps
-Logic                            23 cells, 1173 ps, from the queue occupancy through the run
-                                 tables and the run selection to the take count
-Other failing endpoints          473 in all, from ``i_q_count`` to the deficit and credit
-                                 registers, ``in_group_r``, the selection stage registers
-                                 and ``o_q_take``
-===============================  =========================================================
-
-The worst path from ``i_q_count`` to a register has a slack of -55.8 ps with
-the 500 ps input delay. In the adapter ``i_q_count`` comes from a register in
-the ingress queue, so that path is expected to meet timing at the top level,
-but the path through the packer to ``o_q_take`` is not. The take count goes
-back into the ingress queue, where the worst path from ``i_q_take`` to a
-register of ``snz_cxs_ingress`` has 397.3 ps of slack with the 500 ps input
-delay, which is about 760 ps of logic. Added to the 1173 ps in the packer and
-the clock-to-output time of the queue register, the loop from the ingress
-queue through the packer and back is longer than one period. This sum is an
-estimate from two unit runs and must be confirmed by ``make synth``.
-
-The path can be shortened in either unit. The ingress queue can compute its
-next state for each of the 15 take counts ahead of the take, so that the take
-count drives only the final selection. The packer can instead register the
-take so that the queue pops one clock later, which requires it to offset the
-queue head and count it sees by the slots of the take still in flight.
-
-
-11.7 Not run
+11.8 Not run
 ============
 
 The items below were not run, and no figure in this section stands for them.
 
-* ``make synth`` of the whole large build did not finish. It was started with
-  the memory limit raised to 65,536 bits, because of the ingress store, and
-  Yosys spent more than ten minutes in each of its ``CHECK`` passes on this
-  design, as it did on ``snz_unpacker`` alone.
-* ``snz_unpacker`` alone did not finish within the time given to it.
+* ``make synth`` of the whole large build did not finish in the time given to
+  it, so there is no full-design slack, cell, flip-flop, area or macro count.
+* The unit runs listed as not run in section 11.5.
 * The fast corner (``BC``) was not reported. Hold slack has no meaning
   before clock tree synthesis.
 * No placement, clock tree synthesis or routing was run, so no figure
   includes wire delay, clock skew or the reset buffer tree.
-* The small build (``SMALL = 1``) was not synthesized.
