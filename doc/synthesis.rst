@@ -220,9 +220,10 @@ Unit               Output                                         State
 
 The open items keep their present timing once each decode or check bit is
 computed from the next state and registered, so none of them changes a
-latency. The decodes of the link manager are small enough to meet the unit
-budget, so the unit run does not flag them, but ``o_link_up`` drives the flush
-of most of the adapter and is the one that matters for the top level.
+latency. The unit run of the link manager flags its decodes (section 11.5):
+``o_rx_mode``, ``o_tx_mode`` and ``o_retrain`` miss the unit budget by up to
+179.3 ps. ``o_link_up`` meets it in that run, but it drives the flush of most
+of the adapter and matters most at the top level.
 
 11.5 Results
 ============
@@ -248,7 +249,14 @@ Module              Build  Target                                      Worst    
                            (flat)
 ``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616   436.3       0    93
                            with the small parameters
+``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007  1845.8       0  1152
 ==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
+
+The link manager fails on six register outputs behind decodes, the open
+items of section 11.4 (worst ``o_rx_mode[0]`` at -179.3 ps, then
+``o_retrain``, ``o_rx_mode[1]``, ``o_tx_mode[1]`` and ``o_tx_mode[0]``). Its
+register-to-register slack is 864.6 ps and its worst input-to-register slack
+788.0 ps.
 
 Both egress runs meet the clock with no failing endpoint. The worst large path
 is the listed exception from ``i_str_count`` through the run selection to
@@ -268,8 +276,7 @@ Module                 State
 ``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
 ``snz_link_tx``        Not run. Earlier RTL without replay, large: 41,346 cells, +312.4 ps.
 ``snz_link_rx``        Not run. Earlier RTL without replay, large: 43,717 cells, +705.5 ps.
-``snz_link_mgr``       Large started, not finished when this chapter was written. Small: not run.
-                       Earlier RTL, large: 5,552 cells, +708.8 ps.
+``snz_link_mgr``       Large in the table above. Small: not run.
 ``snz_packer``         Not run. Earlier RTL, large: 120,289 cells, -506.6 ps.
 ``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
 =====================  ===========================================================================
@@ -314,7 +321,8 @@ ABC (section 11.8).
 11.7 Failing paths
 ==================
 
-The runs of section 11.5 have no failing path. On earlier RTL the packer
+In the runs of section 11.5 only the link manager fails, on the decoded
+outputs listed there. On earlier RTL the packer
 failed from the ingress queue count through its run selection to the take
 count ``o_q_take`` (-506.6 ps with 30 % port delays). Under the unit budgets
 of section 11.3.2 that path fails by construction until the take leaves the
