@@ -314,9 +314,10 @@ output window, at 136 bits a slot) with a 32-slot rotator and the row
 multiplexers in front of them.
 
 ``make synth`` of the whole large build was started hierarchically on an
-earlier copy of the RTL, which still had the indexed tail write. After two
-hours it had finished the coarse passes and was in the fine passes ahead of
-ABC (section 11.8).
+earlier copy of the RTL, which still had the indexed tail write. Two hours and
+five minutes after its start it had finished the coarse passes and the memory
+mapping and was in the generic technology mapping, ahead of ABC, with its log
+still advancing (section 11.8).
 
 11.7 Failing paths
 ==================
