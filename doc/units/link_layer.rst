@@ -53,9 +53,7 @@ packer must hold ``i_pay_valid`` and ``i_pay`` until the transfer.
 
 A data flit carries the next sequence number, which starts at 0 when the link
 comes up and counts modulo 256. An idle flit carries the same number without
-consuming it, and its 14 payload slots hold the byte 0x55 throughout, so that
-every payload lane word of an idle flit holds both a 0 and a 1 and a lane
-stuck at either value breaks the CRC of every idle flit. Every header receives ``i_local_ack``, ``i_local_nak`` and
+consuming it. Every header receives ``i_local_ack``, ``i_local_nak`` and
 ``i_local_freed`` as they are in the tick clock. ``o_local_nak_sent`` is
 asserted in the tick clock of a flit that carries the NAK, so that the
 receive side can clear its request before the next flit is built.

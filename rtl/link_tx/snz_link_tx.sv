@@ -166,15 +166,13 @@ module snz_link_tx
   assign o_pay_ready = send && window_room && !replaying_r && !replay_start;
   assign take        = o_pay_ready && i_pay_valid;
 
-  // Idle payload slots carry 0x55 bytes, so that every payload lane word
-  // holds both values and a lane stuck at either one breaks the idle CRC.
   always_comb begin
     hdr_nxt            = '0;
     hdr_nxt.seq        = next_seq_r;
     hdr_nxt.ack        = i_local_ack;
     hdr_nxt.nak        = i_local_nak;
     hdr_nxt.freed      = i_local_freed;
-    slots_nxt          = {(PAYLOAD_SLOTS * SLOT_W / 8){8'h55}};
+    slots_nxt          = '0;
     if (send_replay) begin
       hdr_nxt.seq        = replay_seq_r;
       hdr_nxt.slot_count = retry_rdata.slot_count;
