@@ -250,6 +250,7 @@ Module              Build  Target                                      Worst    
 ``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616   436.3       0    93
                            with the small parameters
 ``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007  1845.8       0  1152
+``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
 ==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
 
 The link manager fails on six register outputs behind decodes, the open
@@ -257,6 +258,15 @@ items of section 11.4 (worst ``o_rx_mode[0]`` at -179.3 ps, then
 ``o_retrain``, ``o_rx_mode[1]``, ``o_tx_mode[1]`` and ``o_tx_mode[0]``). Its
 register-to-register slack is 864.6 ps and its worst input-to-register slack
 788.0 ps.
+
+The transmit link layer fails on its two listed exceptions: ``o_local_nak_sent``
+from ``i_retrain`` at -133.1 ps against its 417 ps budget, and ``o_pay_ready``
+from ``i_far`` at -115.0 ps against its 667 ps budget. Every other endpoint
+meets the clock, with 351.3 ps register to register (sequence state to the
+retry buffer address) and 150.7 ps on the registered flit outputs. Its run
+read an idle-flit change that was withdrawn afterwards, which touches only the
+payload of idle flits and none of these paths. The eight macros are the retry
+buffer.
 
 Both egress runs meet the clock with no failing endpoint. The worst large path
 is the listed exception from ``i_str_count`` through the run selection to
@@ -274,7 +284,7 @@ Module                 State
 =====================  ===========================================================================
 ``snz_unpacker``       Large: two attempts, neither finished (section 11.6). Small: not run.
 ``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
-``snz_link_tx``        Not run. Earlier RTL without replay, large: 41,346 cells, +312.4 ps.
+``snz_link_tx``        Large in the table above. Small: not run.
 ``snz_link_rx``        Not run. Earlier RTL without replay, large: 43,717 cells, +705.5 ps.
 ``snz_link_mgr``       Large in the table above. Small: not run.
 ``snz_packer``         Not run. Earlier RTL, large: 120,289 cells, -506.6 ps.
@@ -322,8 +332,12 @@ still advancing (section 11.8).
 11.7 Failing paths
 ==================
 
-In the runs of section 11.5 only the link manager fails, on the decoded
-outputs listed there. On earlier RTL the packer
+In the runs of section 11.5 the link manager fails on its decoded outputs and
+the transmit link layer on its two listed exceptions, whose budgets are too
+tight for the logic behind them. Neither was fixed in the time given: the NAK
+sent flag can be formed from the registered tick and link state alone, and the
+ready needs its window comparison precomputed a clock ahead for both the
+acknowledged and the unacknowledged case. On earlier RTL the packer
 failed from the ingress queue count through its run selection to the take
 count ``o_q_take`` (-506.6 ps with 30 % port delays). Under the unit budgets
 of section 11.3.2 that path fails by construction until the take leaves the
