@@ -240,18 +240,18 @@ were given with ``UNIT_PARAMS``, for example ``UNIT_PARAMS="CXS_DATA_W 256
 CXS_CNTL_W 14"`` for the egress. The first egress run was made before the
 target became hierarchical.
 
-==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
-Module              Build  Target                                      Worst     Total     Cells   Flops   Area    Macros  Time
-                                                                       slack     negative                  (um2)           (s)
+==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
+Module              Build  Target                                      Worst     Total     Cells   Flops   Area     Macros  Time
+                                                                       slack     negative                  (um2)            (s)
                                                                        (ps)      (ps)
-==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
-``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0   5,534   1,208   857.2       0   186
+==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
+``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0   5,534   1,208    857.2       0   186
                            (flat)
-``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616   436.3       0    93
+``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616    436.3       0    93
                            with the small parameters
-``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007  1845.8       0  1152
+``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007   1845.8       0  1152
 ``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
-==================  =====  ==========================================  ========  ========  ======  ======  ======  ======  ====
+==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
 
 The link manager fails on six register outputs behind decodes, the open
 items of section 11.4 (worst ``o_rx_mode[0]`` at -179.3 ps, then
