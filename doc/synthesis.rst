@@ -42,9 +42,11 @@ Each run leaves the files below in its folder.
 =================  ====================================================================
 File               Contents
 =================  ====================================================================
-``summary.txt``    Worst setup slack, total negative slack, worst register-to-register
-                   slack, failing endpoints, cell and macro counts, the five worst
-                   paths, run time in seconds and a hash of the sources read
+``summary.txt``    Worst setup slack, total negative slack, the worst path of each kind
+                   (register to register, input to register, register to output,
+                   input to output), failing endpoints, cell, flip-flop and macro
+                   counts, cell area, the five worst paths, run time in seconds and
+                   a hash of the sources read
 ``timing.rpt``     The five worst paths in full, then the five worst
                    register-to-register paths, area and cell usage
 ``synth.log``      Flow log of synthesis
@@ -53,6 +55,16 @@ File               Contents
 
 A run fails, and the target stops with ``FAIL``, when synthesis or timing
 fails or when no slack is reported.
+
+Both targets synthesize hierarchically (``SYNTH_HIERARCHICAL=1``). Modules
+above the platform's size threshold keep their own hierarchy through mapping,
+so ABC maps each of them on its own and never sees the whole flat netlist.
+The slang front end gives every instance its own module, so the four stream
+buffers of the unpacker are still mapped four times, each at a quarter of
+the size. Timing is run on the flattened netlist. A flat
+run of ``snz_unpacker`` alone passed Yosys's coarse and fine passes in 17
+minutes and then spent more than 17 minutes in ABC on 315,938 generic gates
+before it was stopped.
 
 11.2 Flow settings
 ==================
@@ -93,10 +105,16 @@ Yosys's ABC can hang on a long temporary path.
 ================
 
 ``i_clk`` is constrained at 1667 ps (600 MHz) and ``i_pclk`` at 10000 ps
-(100 MHz). Every input and output has its own minimum and maximum delay
-against the clock of its domain, as listed below. The APB port and
-``i_presetn`` belong to ``i_pclk``, and every other port, ``o_irq``
-included, belongs to ``i_clk``.
+(100 MHz). The APB port and ``i_presetn`` belong to ``i_pclk``, and every other
+port, ``o_irq`` included, belongs to ``i_clk``. The constraint file reads the
+design name from the flow, so one file serves the top level and every unit.
+
+11.3.1 Chip boundary
+--------------------
+
+The ports of ``snz_d2d_top`` have the budgets below. A unit run gives the same
+budgets to its ports that are pins of the adapter (the CXS pins, the PHY lanes
+and sideband, ``o_irq`` and the APB port).
 
 ================  ================  ===============================================================
 Delay             Value             Reason
@@ -109,7 +127,54 @@ Output maximum    30 % of period    Wire and setup time of the receiving block
 Output minimum    -30 ps            Hold time of a receiving register
 ================  ================  ===============================================================
 
-The constraint file contains one exception, which is listed below.
+11.3.2 Unit boundaries
+----------------------
+
+Every signal between two units of the top level leaves its unit from a
+register, so that each unit closes timing alone. A unit run checks this rule
+with the budgets below, in which an input is valid one clock-to-output time
+after the edge and an output must be valid by that same time. Any logic of
+more than a few gates behind an output register therefore fails the run.
+
+================  ================  ===============================================================
+Delay             Value             Reason
+================  ================  ===============================================================
+Input maximum     250 ps            Clock-to-output of the register in the driving unit and its
+                                    wire
+Output maximum    1417 ps           Leaves 250 ps after the edge, the same clock-to-output time
+Minimum delays    50 ps, -30 ps     As on the chip boundary
+================  ================  ===============================================================
+
+The paths below are the allowed exceptions. Each is combinational between two
+units, and the output and the input of the same name with ``i_`` are both
+constrained to the time after the clock edge given in the table.
+
+======================  =======================  ======  ================================================================
+Output                  Units                    Valid   Reason
+                                                 by
+======================  =======================  ======  ================================================================
+``o_str_pop``           cxs_egress to unpacker   750 ps  The pop is the ready of the unpacker's registered head window,
+                                                         which is reloaded at the popped position in the same clock. A
+                                                         registered pop would show a stale window for one clock and cost
+                                                         one clock of lane-to-egress latency.
+``o_pay_ready``         link_tx to packer        667 ps  The ready goes only into the packer's output register and its
+                                                         skid entry. A retry entry freed by an acknowledge is reused in
+                                                         the clock the acknowledge arrives, which the 128-clock round
+                                                         trip needs, and a starting replay blocks the take of its own
+                                                         clock so that the one-port retry buffer can read.
+``o_local_nak_sent``    link_tx to link_rx       417 ps  One gate from the registers of the flit tick, the link state and
+                                                         the pending NAK. A registered copy would leave the NAK pending
+                                                         for one more clock, so the large build would send it twice and
+                                                         restart the far replay.
+======================  =======================  ======  ================================================================
+
+The top level keeps only the chip boundary budgets, and its unit boundaries are
+timed as internal paths.
+
+11.3.3 Other exceptions
+-----------------------
+
+The constraint file contains one more exception, which is listed below.
 
 ==========================================  =====================================================
 Exception                                   Reason
@@ -124,110 +189,170 @@ The timing run before placement also leaves out paths from ``i_rst_n`` and
 are timed by the layout flow after clock tree synthesis. This setting is in
 ``syn/sta.tcl`` and is not part of the constraint file.
 
-Note that a unit synthesized alone sees the port delays above on its internal
-interfaces. Where the driving unit has a register at its output, the real
-input delay is a clock-to-output time near 100 ps, so the input paths of a unit
-run are pessimistic by about 400 ps. The register-to-register slack in each
-summary is free of this budget.
+11.4 Unit boundary audit
+========================
 
-11.4 Results
+The outputs of the eight units were read in the RTL against the rule of
+section 11.3.2. The outputs that do not leave from a register are listed
+below. Every other output of every unit is a register output.
+
+=================  =============================================  ================================================
+Unit               Output                                         State
+=================  =============================================  ================================================
+``cxs_ingress``    ``o_cxscrdgntchk``, ``o_cxsactiveackchk``,     Inverter behind the register of the signal, on
+                   ``o_cxsdeacthintchk``                          adapter pins. Open.
+``packer``         ``o_q_take``                                   Combinational from the run selection, the take
+                                                                  loop into the ingress queue. Open, the loop is
+                                                                  being redesigned.
+``link_tx``        ``o_pay_ready``, ``o_local_nak_sent``          Listed exceptions (section 11.3.2).
+``link_rx``        None
+``unpacker``       None                                           ``o_str_slots``, ``o_str_count`` and
+                                                                  ``o_str_group_ready`` are registered from the
+                                                                  next head state.
+``cxs_egress``     ``o_str_pop``                                  Listed exception (section 11.3.2).
+``lane``           None                                           ``o_rx_aligned`` and ``o_rx_prbs_fail`` are
+                                                                  registered from their next state.
+``link_mgr``       ``o_link_up``, ``o_link_active``,              Decodes of the state register. Open.
+                   ``o_retrain``
+``link_mgr``       ``o_tx_mode``, ``o_rx_mode``                   Decode of the state and step registers. Open.
+``link_mgr``       ``o_prdata``, ``o_pslverr``                    Gated by ``pready_r`` on APB pins. Open.
+=================  =============================================  ================================================
+
+The open items keep their present timing once each decode or check bit is
+computed from the next state and registered, so none of them changes a
+latency. The unit run of the link manager flags its decodes (section 11.5):
+``o_rx_mode``, ``o_tx_mode`` and ``o_retrain`` miss the unit budget by up to
+179.3 ps. ``o_link_up`` meets it in that run, but it drives the flush of most
+of the adapter and matters most at the top level.
+
+11.5 Results
 ============
 
 The results below are from synthesis at the slow corner (``WC``, 0.63 V,
-100 C) at 600 MHz, before placement and with ideal clocks and no wire load.
-Slack after placement and routing can be lower. The run time is the wall
-time of synthesis and timing together on an 8-core machine shared with other
-jobs.
+100 C) at 600 MHz, before placement and with ideal clocks and no wire load,
+with the constraints of section 11.3. Slack after placement and routing can be
+lower. The run time is the wall time of synthesis and timing together on an
+8-core machine that was shared with other jobs at a load average near 100, so
+run times are not comparable between rows.
 
-Every unit was run at its default parameters, which are those of the large
-build. The results are listed below. Worst slack covers every path with the
-port delays of section 11.3, and register-to-register slack covers the paths
-between registers alone. Every run except the first two read a source list
-that added the unit's new files to ``rtl/snz_d2d.f``, which did not yet list
-them (``SYN_FILE_LIST`` set on the command line).
+The table lists every run of the present RTL. The small build's parameters
+were given with ``UNIT_PARAMS``, for example ``UNIT_PARAMS="CXS_DATA_W 256
+CXS_CNTL_W 14"`` for the egress. The first egress run was made before the
+target became hierarchical.
 
-=====================  ===========================================  ========  ========  ========  ========  =======  ======
-Module                 Target                                       Worst     Reg. to   Failing   Cells     Macros   Time
-                                                                    slack     reg.      ends                         (s)
-                                                                    (ps)      (ps)
-=====================  ===========================================  ========  ========  ========  ========  =======  ======
-``snz_crc32``          ``make synth-unit UNIT=snz_crc32``              711.1    1396.3         0    16,654        0     138
-``snz_link_tx``        ``make synth-unit UNIT=snz_link_tx``            312.4    1014.6         0    41,346        0     173
-``snz_link_rx``        ``make synth-unit UNIT=snz_link_rx``            705.5    1148.1         0    43,717        0     213
-``snz_cxs_egress``     ``make synth-unit UNIT=snz_cxs_egress``         231.1    1099.2         0     4,024        0      96
-``snz_packer``         ``make synth-unit UNIT=snz_packer``            -506.6     349.2       473   120,289        0     845
-``snz_lane``           ``make synth-unit UNIT=snz_lane``               162.8     558.3         0   217,160        0    1097
-``snz_link_mgr``       ``make synth-unit UNIT=snz_link_mgr``           708.8     928.5         0     5,552        0      53
-``snz_ram_1p``         ``make synth-unit UNIT=snz_ram_1p``             948.9      none         0         1        8      85
-                       ``UNIT_PARAMS="DEPTH 128 WIDTH 1950"``
-``snz_cxs_ingress``    ``make synth-unit UNIT=snz_cxs_ingress``        191.5     365.7         0   147,420        0    1464
-                       ``SYNTH_MEMORY_MAX_BITS=20000``
-=====================  ===========================================  ========  ========  ========  ========  =======  ======
+==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
+Module              Build  Target                                      Worst     Total     Cells   Flops   Area     Macros  Time
+                                                                       slack     negative                  (um2)            (s)
+                                                                       (ps)      (ps)
+==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
+``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0   5,534   1,208    857.2       0   186
+                           (flat)
+``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616    436.3       0    93
+                           with the small parameters
+``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007   1845.8       0  1152
+``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
+==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
 
-``snz_cxs_ingress`` fails in the project's own setting, because its slot
-store (``store_r`` in ``snz_cxs_ingress_queue``, 8 rows of 2,192 bits) is
-inferred as a 17,536-bit memory and the flow refuses it. The figures in the
-table come from a run with the memory limit raised, in which the store is
-built from flip-flops, as the architecture intends. They stand for the unit
-only once the store is written so that it is not inferred as a memory.
+The link manager fails on six register outputs behind decodes, the open
+items of section 11.4 (worst ``o_rx_mode[0]`` at -179.3 ps, then
+``o_retrain``, ``o_rx_mode[1]``, ``o_tx_mode[1]`` and ``o_tx_mode[0]``). Its
+register-to-register slack is 864.6 ps and its worst input-to-register slack
+788.0 ps.
 
-``snz_link_tx`` shows no macro because its retry buffer is removed by
-synthesis. The read data of the buffer is not yet used, because replay is
-not yet in the RTL. The wrapper alone at the size of that buffer (128 by
-1,950 bits, the ``snz_ram_1p`` row) maps it to eight ``fakeram7_256x256``
-macros, which the unit will contain once replay reads the buffer.
+The transmit link layer fails on its two listed exceptions: ``o_local_nak_sent``
+from ``i_retrain`` at -133.1 ps against its 417 ps budget, and ``o_pay_ready``
+from ``i_far`` at -115.0 ps against its 667 ps budget. Every other endpoint
+meets the clock, with 351.3 ps register to register (sequence state to the
+retry buffer address) and 150.7 ps on the registered flit outputs. Its run
+read an idle-flit change that was withdrawn afterwards, which touches only the
+payload of idle flits and none of these paths. The eight macros are the retry
+buffer.
 
+Both egress runs meet the clock with no failing endpoint. The worst large path
+is the listed exception from ``i_str_count`` through the run selection to
+``o_str_pop`` (47.8 ps against its 750 ps budget), and the worst register
+output has 142.5 ps of slack against the 250 ps unit budget. The worst
+register-to-register slack is 927.3 ps (large) and 1016.4 ps (small).
 
-11.5 Failing paths
+The cell counts of the other units were not measured on the present RTL. The
+table below gives the state of each, and the figures of earlier RTL where
+they exist (flat runs with 30 % port delays, so their slack does not apply to
+the present constraints).
+
+=====================  ===========================================================================
+Module                 State
+=====================  ===========================================================================
+``snz_unpacker``       Large: two attempts, neither finished (section 11.6). Small: not run.
+``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
+``snz_link_tx``        Large in the table above. Small: not run.
+``snz_link_rx``        Not run. Earlier RTL without replay, large: 43,717 cells, +705.5 ps.
+``snz_link_mgr``       Large in the table above. Small: not run.
+``snz_packer``         Not run. Earlier RTL, large: 120,289 cells, -506.6 ps.
+``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
+=====================  ===========================================================================
+
+Only one synthesis ran at a time. With a flat unpacker run of more than half
+an hour and the machine loaded, the remaining units did not fit in the time.
+
+11.6 Synthesis run time
+=======================
+
+Yosys spends its time on the unpacker. Two structures in
+``snz_unpacker_stream`` caused it, and both were rewritten:
+
+* The flop tail was written inside the loop over the incoming window with an
+  index computed from the row number. Each of the 32 window slots became a
+  shifter over the whole 8,896-bit tail, 32 of them per stream. The tail is
+  now written through a decode of its row number per tail row, so each tail
+  slot has a small multiplexer of the window slots that can land on it. The
+  bank write data and the row taken over by the head use the same decode.
+* The head window towards the egress was a select from the 32 head slots at
+  the read pointer. It is now registered (section 7.4), with no change of
+  function or latency.
+
+After the rewrite, a flat run of ``snz_unpacker`` (large) finished Yosys's
+coarse and fine passes in 17 minutes and gave ABC 315,938 generic gates in one
+netlist, where it had not finished after a further 17 minutes (first attempt,
+stopped). The hierarchical run (second attempt) finished the same passes in
+10 minutes and then mapped each stream buffer on its own, at about a fifth of
+the gates. The first stream buffer was mapped in about 6 minutes. The second
+had taken 12 minutes of processor time in 42 minutes of wall time, at a load
+average above 100, when the run was stopped to free the machine for the other
+units. The remaining size is inherent in the buffer: each stream holds about
+18,000 flip-flops (64 tail slots, 32 head slots, a 32-slot window and the
+output window, at 136 bits a slot) with a 32-slot rotator and the row
+multiplexers in front of them.
+
+``make synth`` of the whole large build was started hierarchically on an
+earlier copy of the RTL, which still had the indexed tail write. Two hours and
+five minutes after its start it had finished the coarse passes and the memory
+mapping and was in the generic technology mapping, ahead of ABC, with its log
+still advancing (section 11.8).
+
+11.7 Failing paths
 ==================
 
-Only ``snz_packer`` fails at the unit level. Its register-to-register paths
-meet timing, and every failing path starts at the queue occupancy input
-``i_q_count``. The worst path is listed below.
+In the runs of section 11.5 the link manager fails on its decoded outputs and
+the transmit link layer on its two listed exceptions, whose budgets are too
+tight for the logic behind them. Neither was fixed in the time given: the NAK
+sent flag can be formed from the registered tick and link state alone, and the
+ready needs its window comparison precomputed a clock ahead for both the
+acknowledged and the unacknowledged case. On earlier RTL the packer
+failed from the ingress queue count through its run selection to the take
+count ``o_q_take`` (-506.6 ps with 30 % port delays). Under the unit budgets
+of section 11.3.2 that path fails by construction until the take leaves the
+packer from a register, which is the open item of section 11.4, and the loop
+through the ingress queue has been timed in no run.
 
-===============================  =========================================================
-Item                             Value
-===============================  =========================================================
-Start                            ``i_q_count[18]`` (occupancy of port 1), 500 ps input delay
-End                              ``o_q_take[4]`` (take of port 1), 500 ps output delay
-Slack                            -506.6 ps
-Logic                            23 cells, 1173 ps, from the queue occupancy through the run
-                                 tables and the run selection to the take count
-Other failing endpoints          473 in all, from ``i_q_count`` to the deficit and credit
-                                 registers, ``in_group_r``, the selection stage registers
-                                 and ``o_q_take``
-===============================  =========================================================
-
-The worst path from ``i_q_count`` to a register has a slack of -55.8 ps with
-the 500 ps input delay. In the adapter ``i_q_count`` comes from a register in
-the ingress queue, so that path is expected to meet timing at the top level,
-but the path through the packer to ``o_q_take`` is not. The take count goes
-back into the ingress queue, where the worst path from ``i_q_take`` to a
-register of ``snz_cxs_ingress`` has 397.3 ps of slack with the 500 ps input
-delay, which is about 760 ps of logic. Added to the 1173 ps in the packer and
-the clock-to-output time of the queue register, the loop from the ingress
-queue through the packer and back is longer than one period. This sum is an
-estimate from two unit runs and must be confirmed by ``make synth``.
-
-The path can be shortened in either unit. The ingress queue can compute its
-next state for each of the 15 take counts ahead of the take, so that the take
-count drives only the final selection. The packer can instead register the
-take so that the queue pops one clock later, which requires it to offset the
-queue head and count it sees by the slots of the take still in flight.
-
-
-11.6 Not run
+11.8 Not run
 ============
 
 The items below were not run, and no figure in this section stands for them.
 
-* ``make synth`` of the whole large build did not finish. It was started with
-  the memory limit raised to 65,536 bits, because of the ingress store, and
-  Yosys spent more than ten minutes in each of its ``CHECK`` passes on this
-  design, as it did on ``snz_unpacker`` alone.
-* ``snz_unpacker`` alone did not finish within the time given to it.
+* ``make synth`` of the whole large build did not finish in the time given to
+  it, so there is no full-design slack, cell, flip-flop, area or macro count.
+* The unit runs listed as not run in section 11.5.
 * The fast corner (``BC``) was not reported. Hold slack has no meaning
   before clock tree synthesis.
 * No placement, clock tree synthesis or routing was run, so no figure
   includes wire delay, clock skew or the reset buffer tree.
-* The small build (``SMALL = 1``) was not synthesized.

@@ -15,14 +15,18 @@ UNIT_PARAMS   ?=
 .PHONY: synth synth-unit
 
 # -----------------------------------------------------------------------------
-# Flow call for one design: $(1) module, $(2) top parameters
+# Flow call for one design: $(1) module, $(2) top parameters, $(3) flow settings
 # -----------------------------------------------------------------------------
+# Every run is hierarchical. Modules above the platform's size threshold keep
+# their own hierarchy through mapping, so ABC never sees the whole flat
+# netlist. A flat run of the unpacker alone spent more than 17 minutes in ABC
+# on 316,000 gates.
 # TMPDIR is short because yosys-abc can hang on a long one.
 define syn_run
 	@rm -rf $(SYN_DIR)/$(1)
 	@mkdir -p $(SYN_DIR)/$(1)
 	@start=$$(date +%s); \
-	orfs="env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	orfs="env TMPDIR=/tmp $(3) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(SYN_DIR)/$(1) \
 	  SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) SNZ_REPORT_DIR=$(SYN_DIR)/$(1)"; \
 	$$orfs VERILOG_TOP_PARAMS="$(2)" synth > $(SYN_DIR)/$(1)/synth.log 2>&1 \
@@ -42,10 +46,10 @@ endef
 # -----------------------------------------------------------------------------
 synth-unit:
 	@test -n "$(UNIT)" || { echo "FAIL synth-unit needs UNIT=<module>"; exit 1; }
-	$(call syn_run,$(UNIT),$(UNIT_PARAMS))
+	$(call syn_run,$(UNIT),$(UNIT_PARAMS),SYNTH_HIERARCHICAL=1)
 
 # -----------------------------------------------------------------------------
 # Whole large build
 # -----------------------------------------------------------------------------
 synth:
-	$(call syn_run,snz_d2d_top,SMALL 0)
+	$(call syn_run,snz_d2d_top,SMALL 0,SYNTH_HIERARCHICAL=1)
