@@ -84,3 +84,4 @@ mutants:
 # Synthesis and timing on ASAP7, outside CI
 # -----------------------------------------------------------------------------
 include syn/synth.mk
+include dv/formal/formal.mk

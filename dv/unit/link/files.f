@@ -7,3 +7,4 @@ rtl/link_tx/snz_link_tx.sv
 rtl/link_rx/snz_link_rx.sv
 dv/unit/link/tb_link.sv
 dv/unit/link/tb_link_crc.c
+dv/formal/sva/snz_link_tx_sva.sv
