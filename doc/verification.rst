@@ -392,3 +392,80 @@ The points below are not covered at the top level:
   link. A packet that starts in between and is lost is counted, not failed.
 * After a link down the interface does not say whether the ingress restarts
   its 32-slot group count, so the model restarts it on both dies.
+
+12.7 Formal proofs
+==================
+
+The invariants that random simulation reaches least easily are proved with
+SymbiYosys on small builds of single units. Each property is written once as
+a checker module in ``dv/formal/sva/``, which models the rule from the ports
+of the unit and is attached to it with ``bind``. In simulation the checker
+holds concurrent assertions, so the same properties run in every unit test
+and top-level test. For a proof it is compiled with ``FORMAL`` defined and
+holds immediate assertions of one expression each, because the Yosys
+front end takes no implication or sequence operators. A harness per proof in
+``dv/formal/proofs/`` instantiates the unit, assumes the input rules of the
+interface and resets it in the first clock. The RTL is read with
+``read_slang`` and ``SYNTHESIS`` defined.
+
+Data order is proved with a tracked slot: an arbitrary constant slot number
+is chosen, the slot that arrives with that number is recorded, and it must
+be at the head exactly when its number is next. In simulation the next
+arriving slot is tracked each time the last one has left.
+
+The proofs are listed below with their sizes and engines. An unbounded proof
+holds for every reachable state. A bounded proof holds for the stated number
+of clocks from reset only.
+
+=================  ==================================================  ====================================  ===================
+Proof              Properties                                          Size                                  Engine
+=================  ==================================================  ====================================  ===================
+cxs_egress         Credits held never exceed CXS_MAX_CREDIT, no flit   256-bit CXS data                      PDR, unbounded
+                   or return without a credit, none held in STOP, a
+                   grant beyond 15 or in STOP is ignored
+cxs_ingress        Credits outstanding never exceed CXS_MAX_CREDIT,    256-bit CXS data, 64-slot queue       PDR, unbounded
+                   each flit or return uses one credit at most once,
+                   none outstanding in STOP or ACTIVATE, grants only
+                   in RUN
+cxs_ingress_queue  The slot queue never holds more than QUEUE_SLOTS,   256-bit CXS data, 64-slot queue       PDR, unbounded
+                   a take never exceeds the count, the count equals
+                   pushes less takes
+packer             Slots taken since credit initialization less the    2 ports, pools up to 1024 slots,      BMC, 6 clocks
+                   far freed count never exceed the pool, a take       queues of up to 48 slots
+                   never exceeds the queue count
+link_tx            At most RETRY_DEPTH flits unacknowledged, no new    RETRY_DEPTH 4                         k-induction, depth
+                   flit taken into a full window, every flit sent is                                         8, unbounded
+                   one of the last RETRY_DEPTH written or the idle
+                   number
+link_rx            The n-th accepted data flit carries sequence        RETRY_DEPTH 4                         k-induction, depth
+                   number n - 1 and its own payload                                                          8, unbounded
+unpacker_order     Every slot reaches the head once and in order,      32-slot pool, 2 CXS slots, 8-bit      BMC, 9 clocks
+                   nothing is shown that did not arrive                slot data
+unpacker_tail      The tail holds at most its 8 rows, the pool is      512-slot pool, 2 CXS slots, 8-bit     BMC, 13 clocks
+                   never overfilled                                    slot data, RAM rows free
+=================  ==================================================  ====================================  ===================
+
+The input rules assumed are: good check bits on CXSCRDGNT (egress) and on
+CXSVALID and CXSCRDRTN (ingress), with the other check bits free, so ports
+can quarantine; takes by the packer within the queue count; runs inside the
+14 payload slots and pops within the head count (unpacker); far freed counts
+that never pass the slots sent, pools of at most 1024 slots, credit
+initialization only while the link is not active, and queues in which every
+group closes within 32 slots and one CXS flit of slots arrives per clock at
+most (packer). Everything else is free, including flits sent without a
+credit, acknowledges and NAKs of any value, retrains, link loss and CRC
+errors.
+
+The packer and the unpacker are proved with reduced sizes because their
+proofs grow fastest. The unpacker reads the slot layout with 8 data bits per
+slot instead of 128, since no decision in it depends on slot data, and the
+32-slot pool is below the 512 slots that its freed count needs (that output
+is not checked). Memories above the macro limit are replaced by a model with
+free read data in the proofs that do not depend on stored rows (link_tx,
+unpacker_tail).
+
+``make formal`` runs every proof, two at a time, and fails on any result other
+than a pass: a counterexample, an undecided proof, a time-out or an error.
+A proof that fails on the current design stays in the suite and is listed in
+``dv/formal/known_failures.txt`` with its reason. It is reported as a known
+failure and must still fail with a counterexample.

@@ -32,19 +32,33 @@ export -f run_one
 rm -f "$out"/*.result
 ls dv/formal/proofs/*.sby | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$out"
 
-# Summary, failing when any proof did not pass
+# Summary. A proof listed in known_failures.txt must fail with a
+# counterexample, and it is reported but not counted. Any other result that is
+# not a pass (a counterexample, an undecided proof, a time-out or an error)
+# fails the target, and so does a listed proof that passes.
+known=$(grep -v '^\s*#' dv/formal/known_failures.txt 2>/dev/null | awk '{print $1}')
 total=0
 failed=0
+expected=0
 for sby in dv/formal/proofs/*.sby; do
   name=$(basename "$sby" .sby)
   total=$((total + 1))
-  if [[ -f $out/$name.result ]]; then
-    cat "$out/$name.result"
-    grep -q '^PASS' "$out/$name.result" || failed=$((failed + 1))
+  listed=0
+  grep -qx "$name" <<<"$known" && listed=1
+  line=$(cat "$out/$name.result" 2>/dev/null)
+  [[ -z $line ]] && line="FAIL formal $name no result"
+  if [[ $listed -eq 1 ]]; then
+    if [[ $line == "FAIL formal $name FAIL "* ]]; then
+      echo "KNOWN ${line}"
+      expected=$((expected + 1))
+    else
+      echo "${line} (listed as a known failure)"
+      failed=$((failed + 1))
+    fi
   else
-    echo "FAIL formal $name no result"
-    failed=$((failed + 1))
+    echo "$line"
+    [[ $line == PASS* ]] || failed=$((failed + 1))
   fi
 done
-echo "formal: $((total - failed)) of $total proofs passed"
+echo "formal: $((total - failed - expected)) of $total proofs passed, $expected known failures, $failed failed"
 [[ $failed -eq 0 ]]

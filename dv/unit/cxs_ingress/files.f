@@ -6,3 +6,4 @@ rtl/cxs_ingress/snz_cxs_ingress_queue.sv
 rtl/cxs_ingress/snz_cxs_ingress.sv
 dv/unit/cxs_ingress/tb_cxs_ingress.sv
 dv/formal/sva/snz_cxs_ingress_sva.sv
+dv/formal/sva/snz_cxs_ingress_queue_sva.sv

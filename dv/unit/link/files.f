@@ -8,3 +8,4 @@ rtl/link_rx/snz_link_rx.sv
 dv/unit/link/tb_link.sv
 dv/unit/link/tb_link_crc.c
 dv/formal/sva/snz_link_tx_sva.sv
+dv/formal/sva/snz_link_rx_sva.sv

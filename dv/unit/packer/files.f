@@ -6,3 +6,4 @@ rtl/packer/snz_packer_xbar.sv
 rtl/packer/snz_packer.sv
 dv/unit/packer/tb_packer_pkg.sv
 dv/unit/packer/tb_packer.sv
+dv/formal/sva/snz_packer_sva.sv
