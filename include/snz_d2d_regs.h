@@ -128,6 +128,13 @@
 #define SNZ_TRAIN_TIMEOUT_CLOCKS_SHIFT                   0u
 #define SNZ_TRAIN_TIMEOUT_CLOCKS_MASK                    0x000FFFFFu
 
+/* BAD_FLIT_THRESHOLD: Bad-flit run threshold (RW) */
+#define SNZ_BAD_FLIT_THRESHOLD_OFFSET                    0x044u
+#define SNZ_BAD_FLIT_THRESHOLD_RESET                     0x00000200u
+
+#define SNZ_BAD_FLIT_THRESHOLD_FLITS_SHIFT               0u
+#define SNZ_BAD_FLIT_THRESHOLD_FLITS_MASK                0x0000FFFFu
+
 /* IRQ_STATUS: Interrupt status (W1C) */
 #define SNZ_IRQ_STATUS_OFFSET                            0x050u
 #define SNZ_IRQ_STATUS_RESET                             0x00000000u
@@ -154,6 +161,9 @@
 #define SNZ_IRQ_REPLAY_TIMEOUT_SHIFT                     5u
 #define SNZ_IRQ_REPLAY_TIMEOUT_MASK                      0x00000020u
 
+#define SNZ_IRQ_BAD_FLIT_RUN_SHIFT                       6u
+#define SNZ_IRQ_BAD_FLIT_RUN_MASK                        0x00000040u
+
 #define SNZ_IRQ_ING_QUARANTINE_SHIFT(n)                  (8u + 1u * (n))
 #define SNZ_IRQ_ING_QUARANTINE_MASK(n)                   (0x1u << SNZ_IRQ_ING_QUARANTINE_SHIFT(n))
 
@@ -179,10 +189,9 @@
 #define SNZ_RX_FAIL_MAP_COUNT                            3u
 #define SNZ_RX_FAIL_MAP_RESET                            0x00000000u
 
-/* PRBS_FAIL: Lanes failing the PRBS check now (RO) */
+/* PRBS_FAIL: Lanes failing the PRBS check now (all lanes of the build before the first PRBS step) (RO) */
 #define SNZ_PRBS_FAIL_OFFSET(n)                          (0x080u + 0x4u * (n))
 #define SNZ_PRBS_FAIL_COUNT                              3u
-#define SNZ_PRBS_FAIL_RESET                              0x00000000u
 
 /* CRC_ERRORS: Flits with a bad CRC (WC) */
 #define SNZ_CRC_ERRORS_OFFSET                            0x100u
@@ -229,6 +238,11 @@
 #define SNZ_LINK_DOWNS_RESET                             0x00000000u
 #define SNZ_LINK_DOWNS_MAX                               0xFFFFFFFFu
 
+/* BAD_FLIT_RUNS: Bad-flit runs that reached the threshold (WC) */
+#define SNZ_BAD_FLIT_RUNS_OFFSET                         0x124u
+#define SNZ_BAD_FLIT_RUNS_RESET                          0x00000000u
+#define SNZ_BAD_FLIT_RUNS_MAX                            0xFFFFFFFFu
+
 /* ING_DROPPED: Packets dropped at ingress port p (WC) */
 #define SNZ_ING_DROPPED_OFFSET(n)                        (0x200u + 0x20u * (n))
 #define SNZ_ING_DROPPED_COUNT                            4u
@@ -241,7 +255,7 @@
 #define SNZ_ING_DATA_PARITY_RESET                        0x00000000u
 #define SNZ_ING_DATA_PARITY_MAX                          0x0000FFFFu
 
-/* ING_CTRL_PARITY: Quarantines of ingress port p (WC) */
+/* ING_CTRL_PARITY: Control errors of ingress port p (WC) */
 #define SNZ_ING_CTRL_PARITY_OFFSET(n)                    (0x208u + 0x20u * (n))
 #define SNZ_ING_CTRL_PARITY_COUNT                        4u
 #define SNZ_ING_CTRL_PARITY_RESET                        0x00000000u
@@ -265,7 +279,7 @@
 #define SNZ_EGR_CLOSED_RESET                             0x00000000u
 #define SNZ_EGR_CLOSED_MAX                               0x0000FFFFu
 
-/* EGR_CTRL_PARITY: Quarantines of egress port p (WC) */
+/* EGR_CTRL_PARITY: Control errors of egress port p (WC) */
 #define SNZ_EGR_CTRL_PARITY_OFFSET(n)                    (0x304u + 0x10u * (n))
 #define SNZ_EGR_CTRL_PARITY_COUNT                        4u
 #define SNZ_EGR_CTRL_PARITY_RESET                        0x00000000u
