@@ -423,11 +423,11 @@ Proof              Properties                                          Size     
 cxs_egress         Credits held never exceed CXS_MAX_CREDIT, no flit   256-bit CXS data                      PDR, unbounded
                    or return without a credit, none held in STOP, a
                    grant beyond 15 or in STOP is ignored
-cxs_ingress        Credits outstanding never exceed CXS_MAX_CREDIT,    256-bit CXS data, 64-slot queue       PDR, unbounded
+cxs_ingress        Credits outstanding never exceed CXS_MAX_CREDIT,    256-bit CXS data, 80-slot queue       PDR, unbounded
                    each flit or return uses one credit at most once,
                    none outstanding in STOP or ACTIVATE, grants only
                    in RUN
-cxs_ingress_queue  The slot queue never holds more than QUEUE_SLOTS,   256-bit CXS data, 64-slot queue       PDR, unbounded
+cxs_ingress_queue  The slot queue never holds more than QUEUE_SLOTS,   256-bit CXS data, 80-slot queue       PDR, unbounded
                    a take never exceeds the count, the count equals
                    pushes less takes
 packer             Slots taken since credit initialization less the    2 ports, pools up to 1024 slots,      BMC, 6 clocks

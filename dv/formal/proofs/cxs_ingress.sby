@@ -1,4 +1,4 @@
-# Ingress credits, small build (256-bit CXS data, 64-slot queue), unbounded by PDR
+# Ingress credits, small build (256-bit CXS data, 80-slot queue), unbounded by PDR
 [options]
 mode prove
 

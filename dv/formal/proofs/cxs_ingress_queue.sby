@@ -1,4 +1,4 @@
-# Ingress slot queue fill and takes, small build (256-bit CXS data, 64-slot
+# Ingress slot queue fill and takes, small build (256-bit CXS data, 80-slot
 # queue), unbounded by PDR
 [options]
 mode prove

@@ -8,7 +8,7 @@ module snz_cxs_ingress_fv
 #(
   parameter int unsigned CXS_DATA_W  = 256,
   parameter int unsigned CXS_CNTL_W  = 14,
-  parameter int unsigned QUEUE_SLOTS = 64,
+  parameter int unsigned QUEUE_SLOTS = 80,
   parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1)
 ) (
   input logic                            i_clk,

@@ -11,8 +11,10 @@ module snz_link_rx_fv
   input logic              i_clk,
   input logic              i_rst_n,
   input logic              i_link_up,
+  input logic              i_link_active,
   input logic              i_retrain,
   input logic [15:0]       i_nak_timeout,
+  input logic [15:0]       i_bad_threshold,
   input logic              i_flit_valid,
   input logic [FLIT_W-1:0] i_flit,
   input logic              i_local_nak_sent
@@ -51,8 +53,10 @@ module snz_link_rx_fv
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_link_up        (i_link_up),
+    .i_link_active    (i_link_active),
     .i_retrain        (i_retrain),
     .i_nak_timeout    (i_nak_timeout),
+    .i_bad_threshold  (i_bad_threshold),
     .i_flit_valid     (i_flit_valid),
     .i_flit           (i_flit),
     .o_acc_valid      (acc_valid),
@@ -62,7 +66,9 @@ module snz_link_rx_fv
     .i_local_nak_sent (i_local_nak_sent),
     .o_far_valid      (),
     .o_far            (),
-    .o_event          ()
+    .o_event          (),
+    .o_synced         (),
+    .o_bad_run        ()
   );
 
   // The payload handed on is the one that carried the acknowledged number

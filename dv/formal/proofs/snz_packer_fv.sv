@@ -7,16 +7,13 @@ module snz_packer_fv
   import snz_pkg::*;
 #(
   parameter int unsigned NUM_PORTS   = 2,
-  parameter int unsigned QUEUE_SLOTS = 64,
+  parameter int unsigned QUEUE_SLOTS = 80,
   parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
   parameter int unsigned POOL_MAX    = 1024
 ) (
   input logic                                  i_clk,
   input logic                                  i_rst_n,
-  input slot_t [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] i_q_slots,
-  input logic [NUM_PORTS-1:0][COUNT_W-1:0]     i_q_count,
-  input logic [NUM_PORTS-1:0]                  i_q_grp_valid,
-  input logic [NUM_PORTS-1:0][GROUP_LEN_W-1:0] i_q_grp_len,
+  input slot_t [NUM_PORTS-1:0][2*PAYLOAD_SLOTS-1:0] i_q_slots,
   input logic                                  i_link_active,
   input logic                                  i_credit_init,
   input logic [MAX_STREAMS-1:0][FREED_W-1:0]   i_far_pool,
@@ -85,8 +82,9 @@ module snz_packer_fv
   // ---------------------------------------------------------------------------
   // Each ingress queue is modelled by the group end flags of its slots. Up to
   // one CXS flit of slots arrives per clock, every group closes within 32
-  // slots, and the queue empties while the link is down. The head group is
-  // shown when its end is queued.
+  // slots, and the queue empties while the link is down. The views are those
+  // of the ingress queue: counts and slots from the head, and the group
+  // length from each offset the take in flight can have.
   localparam int unsigned HELD    = MAX_GROUP_SLOTS + PAYLOAD_SLOTS + 2;
   localparam int unsigned HELD_W  = $clog2(HELD + 1);
   localparam int unsigned PUSH_N  = 4;
@@ -103,8 +101,13 @@ module snz_packer_fv
   logic [NUM_PORTS-1:0][HELD-1:0]     end_nxt;
   logic [NUM_PORTS-1:0][HELD_W-1:0]   held_nxt;
   logic [NUM_PORTS-1:0][OPEN_W-1:0]   open_nxt;
-  logic [NUM_PORTS-1:0]               grp_valid;
-  logic [NUM_PORTS-1:0][GROUP_LEN_W-1:0] grp_len;
+  localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS;
+  localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS;
+
+  logic [NUM_PORTS-1:0][COUNT_W-1:0]                      q_count;
+  logic [NUM_PORTS-1:0][AVAIL_N:1]                        q_avail;
+  logic [NUM_PORTS-1:0][PAYLOAD_SLOTS:0]                  grp_valid;
+  logic [NUM_PORTS-1:0][PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] grp_len;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -122,12 +125,20 @@ module snz_packer_fv
       held_nxt[p] = kept + HELD_W'(push[p]);
       open_nxt[p] = open;
 
-      grp_valid[p] = 1'b0;
-      grp_len[p]   = '0;
-      for (int j = MAX_GROUP_SLOTS - 1; j >= 0; j--) begin
-        if (end_r[p][j] && (HELD_W'(j) < held_r[p])) begin
-          grp_valid[p] = 1'b1;
-          grp_len[p]   = GROUP_LEN_W'(j + 1);
+      // Views from the head before the take in flight, with the head group
+      // searched from every offset that take can have
+      q_count[p] = COUNT_W'(held_r[p]);
+      for (int v = 1; v <= AVAIL_N; v++) begin
+        q_avail[p][v] = held_r[p] >= HELD_W'(v);
+      end
+      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+        grp_valid[p][k] = 1'b0;
+        grp_len[p][k]   = '0;
+        for (int e = MAX_GROUP_SLOTS - 1; e >= 0; e--) begin
+          if ((k + e < HELD) && end_r[p][k+e] && (HELD_W'(k + e) < held_r[p])) begin
+            grp_valid[p][k] = 1'b1;
+            grp_len[p][k]   = GROUP_LEN_W'(e + 1);
+          end
         end
       end
     end
@@ -151,10 +162,7 @@ module snz_packer_fv
       assume (push[p] <= 3'(PUSH_N));
       assume ((32'(held_r[p]) - 32'(take[p]) + 32'(push[p])) <= HELD);
       assume (open_nxt[p] < OPEN_W'(MAX_GROUP_SLOTS));
-      assume (i_q_count[p] == COUNT_W'(held_r[p]));
-      assume (i_q_grp_valid[p] == grp_valid[p]);
-      assume (i_q_grp_len[p] == grp_len[p]);
-      for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
+      for (int j = 0; j < VIEW_SLOTS; j++) begin
         assume (i_q_slots[p][j].tag.group_end == end_r[p][j]);
       end
     end
@@ -170,9 +178,10 @@ module snz_packer_fv
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_q_slots     (i_q_slots),
-    .i_q_count     (i_q_count),
-    .i_q_grp_valid (i_q_grp_valid),
-    .i_q_grp_len   (i_q_grp_len),
+    .i_q_count     (q_count),
+    .i_q_avail     (q_avail),
+    .i_q_grp_valid (grp_valid),
+    .i_q_grp_len   (grp_len),
     .o_q_take      (take),
     .i_link_active (i_link_active),
     .i_credit_init (i_credit_init),

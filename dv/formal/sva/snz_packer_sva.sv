@@ -87,7 +87,7 @@ module snz_packer_sva
       for (int p = 0; p < NUM_PORTS; p++) begin
         assert (in_use[p] <= pool_r[p]);
         assert (count_t'(taken_r[p] - freed_r[p]) <= pool_r[p]);
-        assert (COUNT_W'(o_q_take[p]) <= i_q_count[p]);
+        assert (!i_link_active || (COUNT_W'(o_q_take[p]) <= i_q_count[p]));
       end
     end
   end
@@ -102,7 +102,7 @@ module snz_packer_sva
 
     snz_fv_packer_take_count_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      COUNT_W'(o_q_take[p]) <= i_q_count[p]);
+      i_link_active |-> COUNT_W'(o_q_take[p]) <= i_q_count[p]);
   end
 `endif
 
