@@ -88,12 +88,17 @@ module snz_unpacker_stream_sva
     end
   end
 
+  // In simulation the record is dropped once its slot has left
   always_ff @(posedge i_clk) begin
     if (clear) begin
       seen_r <= 1'b0;
     end else if (capture) begin
       seen_r  <= 1'b1;
       value_r <= i_flit_slots[key_pos][TRACK_W-1:0];
+`ifndef FORMAL
+    end else if (key_popped) begin
+      seen_r <= 1'b0;
+`endif
     end
   end
 
@@ -107,12 +112,6 @@ module snz_unpacker_stream_sva
       key_r <= '0;
     end else if (key_popped) begin
       key_r <= in_idx_r + (run_take ? idx_t'(i_run_count) : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!clear && key_popped && !capture) begin
-      seen_r <= 1'b0;
     end
   end
 `endif
