@@ -101,7 +101,7 @@ def main():
     existing = [row for row in TABLE.read_text().splitlines()[1:]
                 if row and not row.startswith(("#", "id\t"))]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
 
     pool = [row for row in candidates(args.unit) if (row[0], str(row[1])) not in taken]
     out = []
