@@ -251,6 +251,7 @@ Module              Build  Target                                      Worst    
                            with the small parameters
 ``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007   1845.8       0  1152
 ``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
+``snz_link_rx``     Large  ``make synth-unit UNIT=snz_link_rx``           147.9       0.0  43,400   8,531   7295.2       0   387
 ==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
 
 The link manager fails on six register outputs behind decodes, the open
@@ -285,7 +286,7 @@ Module                 State
 ``snz_unpacker``       Large: two attempts, neither finished (section 11.6). Small: not run.
 ``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
 ``snz_link_tx``        Large in the table above. Small: not run.
-``snz_link_rx``        Not run. Earlier RTL without replay, large: 43,717 cells, +705.5 ps.
+``snz_link_rx``        Large in the table above, every output from a register. Small: not run.
 ``snz_link_mgr``       Large in the table above. Small: not run.
 ``snz_packer``         Not run. Earlier RTL, large: 120,289 cells, -506.6 ps.
 ``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
