@@ -299,7 +299,9 @@ checked in the same way before it starts.
 ----------------------------
 
 Each error is contained as given below. Every error is counted in the
-port's counters (section 6) and raises the matching interrupt.
+port's counters (section 6). Data parity and placement errors raise their
+interrupt causes, and a control error raises the quarantine cause only when
+it quarantines the port (section 6.5).
 
 ====================================================  ======================================================  ======================
 Error                                                 Action                                                  Counted as
@@ -388,6 +390,8 @@ Egress: deactivation request with a packet cut     Not possible, a cut ends the 
 CXSDEACTHINT with a group in progress (egress)     The group in progress is finished first
 Retrain request with link down                     Link down wins, the retrain is dropped
 Counter clear with an event counted in that clock  Counter holds that clock's increment
+Counter read with an event counted in that clock   The value before the event, the next read shows it
+IRQ_STATUS read with its source in that clock      The value before the event, the next read shows it
 IRQ_STATUS W1C with its source in that clock       The status bit stays set
 APB access performed while ``i_rst_n`` is low      PSLVERR, no effect
 APB reset with an access in progress               Access dropped, a served write is carried out
