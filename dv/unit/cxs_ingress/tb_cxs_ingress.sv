@@ -478,6 +478,32 @@ module tb_cxs_ingress;
     check(placement_events == 0 && parity_data_events == 0, "decode: no error events");
   endtask
 
+  // A packet that opens in a flit without CXSLAST and ends before another
+  // packet of the same group: only the last used slot of the CXSLAST flit
+  // ends the group
+  task automatic test_open_without_last();
+    logic [DATA_W-1:0] fd, fe;
+    exp_slot_t         e[$];
+    fd = pattern(5);
+    fe = pattern(6);
+
+    // D: a packet from slot 0 that stays open, no CXSLAST
+    // E: it ends at word 3 of slot 0, one packet in slot 1, CXSLAST
+    send_flit(fd, cntl_word(1, 0, 0, 0, 0, 0, 0, 0), 3'd3, 1'b0);
+    send_flit(fe, cntl_word(1, 1, 0, 0, 3, 0, 3, 7), 3'd4, 1'b1);
+    e.push_back(exp(1, 0, 0, 0, 0, 3, fd, 0));
+    for (int i = 1; i < int'(S); i++) e.push_back(exp(0, 0, 0, 0, 0, 3, fd, i));
+    e.push_back(exp(0, 1, 3, 0, 0, 3, fe, 0));
+    e.push_back(exp(1, 1, 3, 0, 1, 4, fe, 1));
+    idle(3);
+
+    check(int'(q_count) == S + 2, $sformatf("open without last: %0d slots queued (saw %0d)", S + 2, q_count));
+    for (int i = 0; i < int'(S + 2); i++) check_slot(i, e[i], "open without last");
+    check(q_grp_valid && int'(q_grp_len) == S + 2, "open without last: one group of both packets");
+    take(S + 2);
+    check(q_count == '0 && !q_grp_valid, "open without last: queue empty after the take");
+  endtask
+
   // Two clocks from the CXSVALID sample to the queue outputs
   task automatic test_latency();
     logic [DATA_W-1:0] fa = pattern(7);
@@ -971,6 +997,7 @@ module tb_cxs_ingress;
       test_skew();
       test_mismatch();
       test_decode();
+      test_open_without_last();
       test_latency();
       test_placement();
       test_data_parity();
