@@ -15,22 +15,8 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-no_credit (large, small)                        A flit and a return in STOP are counted in ING_CTRL_PARITY as specified,
-                                                but they also set the ing_quarantine bit of IRQ_STATUS although the port
-                                                is not quarantined. Section 6.5 sets that bit on quarantine entry only,
-                                                while section 2.4.8 raises a matching interrupt for every error, so the
-                                                specification is ambiguous. Seen in the small build only.
-parity_egr_ctrl (large, small)                  The mid-traffic case reset the egress monitor only after the quarantine
-                                                clear, when the port could already be sending again, and then saw
-                                                EGR_CLOSED rise by 1 with 2 packets lost. The test now resets the monitor
-                                                before the clear and has not been run again, so the count is unconfirmed.
-reg_reset (large, small)                        The reset table holds BAD_FLIT_THRESHOLD, BAD_FLIT_RUNS and interrupt bit
-                                                6 of the link health feature, and PRBS_FAIL with one bit per lane of the
-                                                build. Without the register block of that feature the first three end
-                                                with PSLVERR or read 0.
-reg_port_counters (large, small)                A flit in STOP, a control error without quarantine, sets ing_quarantine
-                                                (IRQ_STATUS bit 8+p), which section 6.5 keeps for quarantine entry. The
-                                                fix comes with the register block of the link health feature.
+None known                                      Every test in make test passed in the last full run of the suite (.ci/run,
+                                                178 passed, 0 failed).
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
@@ -41,24 +27,41 @@ The targets and sign-off steps that are not met are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-600 MHz: ingress queue to packer take and back  The take path from the ingress queue count through the packer to the
-                                                ingress pop logic misses the clock. The packer alone gives -506.6 ps worst
-                                                slack with a 30 % input and output budget (make synth-unit
-                                                UNIT=snz_packer), and the loop through both units is estimated at about
-                                                2.0 ns. It has not been timed at the top level. One restructuring of the
-                                                packer has been done (register to register now +349 ps).
-Full-size synthesis                             make synth of the large build did not finish. It was stopped after 62
-                                                minutes in the coarse synthesis passes, so there is no full-design cell
-                                                count or slack. snz_unpacker alone had not finished ABC after 77 minutes.
-Ingress group-length path                       The precomputed group-length search of the ingress queue has not been
-                                                timed on ASAP7. Its generic-gate depth is 40.
+600 MHz: packer and ingress                     The take now leaves the packer from a register and every queue output
+                                                leaves the ingress from a flop. make synth-unit UNIT=snz_packer
+                                                synthesized 204,493 cells, but its timing run had not finished when the
+                                                results were written, and snz_cxs_ingress has not been synthesized since
+                                                the change. The packer grew from 120,289 cells.
+600 MHz: link_tx exception paths                Both listed boundary exceptions of snz_link_tx miss their budgets in make
+                                                synth-unit UNIT=snz_link_tx: i_retrain to o_local_nak_sent by 133.1 ps
+                                                (budget 417 ps) and i_far to o_pay_ready by 115.0 ps (budget 667 ps).
+                                                Every other endpoint of the unit meets the clock. Two restructurings are
+                                                named in section 11 and not yet made.
+Full-size synthesis                             make synth of the large build has not finished. A hierarchical run of the
+                                                RTL as it stood before the unpacker and take-loop changes was still in
+                                                generic technology mapping after 2 h 40 min. snz_unpacker alone was
+                                                stopped twice (flat: more than 17 minutes in ABC on 315,938 gates;
+                                                hierarchical: one stream buffer still mapping after 42 minutes on a loaded
+                                                machine). There is no full-design slack, cell count or area.
+Unit cell counts                                Only snz_cxs_egress (both builds), snz_link_mgr, snz_link_tx and
+                                                snz_link_rx have cell counts from the present RTL (section 11.5). The
+                                                lane, unpacker, packer timing and ingress runs, and every other small-
+                                                build run, are not done, so the layout plan of make pnr is open.
 make pnr, hold and the gate-level check         Not built or run. No fast-corner or hold figure, no placement or routing,
                                                 and no Icarus run of a netlist from X.
-Coverage and formal targets                     Not built. They are required now that every unit runs at the top level.
-CI duration                                     The last full CI rehearsal took about 40 minutes on 8 cores, against an
-                                                aim of ten. The Yosys check of the flattened design (18 minutes for the
-                                                large build) and the top-level Verilator builds (about 10 minutes for the
-                                                large build) dominate.
+Coverage                                        make coverage is built but has run only on part of the suite (the ingress,
+                                                egress, packer and unpacker unit tests and 38 small-build top-level runs):
+                                                97.4 % of lines, 97.0 % of branches and 107 of 131 cover point bins. The
+                                                tests added since then have not been run with coverage, the full target
+                                                has not been run, and coverage is not part of CI.
+Formal depth                                    The packer proof is bounded to 6 clocks, the unpacker order proof to 9 and
+                                                the unpacker tail proof to 13 (make formal). The other five proofs are
+                                                unbounded. The packer proof uses a model of the ingress queue views,
+                                                because the real queues did not finish elaborating in 20 minutes.
+CI on two cores                                 .ci/run has been timed only on eight cores (lint, elaboration, tests and
+                                                proofs 972 s). A run restricted to two cores was stopped after an hour on
+                                                a machine that was fully loaded by other jobs, so the two-core figure is
+                                                not measured.
 ==============================================  ==========================================================================
 
 10.3 Features and tests not yet built
@@ -70,23 +73,23 @@ The missing features and tests are listed below.
 Item                                            Reason
 ==============================================  ==========================================================================
 Credit error counter                            Flits, returns and grants beyond the credits held are counted on the
-                                                control-error event (the parity_ctrl field), so they also raise the
-                                                quarantine interrupt. A separate event field and counter are not built.
+                                                control-error event (the parity_ctrl field), together with the
+                                                quarantines. A separate event field and counter are not built.
 Lane checks in DATA mode                        A lane that fails while the link is active is found only through CRC
                                                 errors, by a bad-flit run or by replays without progress, and the retrain
                                                 that follows maps it out. A lane stuck at 0 that carries only payload bits
                                                 is not seen on an idle link, because idle flits carry zero payload slots,
                                                 so it is found only once traffic runs (test health_idle_stuck_zero).
 Link manager testbench                          The link manager has no unit testbench in the repository. Its behaviour is
-                                                covered by the top-level tests only.
-Top-level port tests                            Parity errors on every CXS signal, quarantine and its clear, and the CXS
-                                                corner cases that touch the ports (a credit in ACTIVATE, DEACTIVATE with
-                                                flits in flight, a continuous-data packet over three flits with remote
-                                                credits exhausted) are checked by the ingress and egress unit tests, not
-                                                yet by top-level tests.
+                                                covered by the top-level tests only. The link unit testbench leaves the
+                                                bad-flit inputs of link_rx unconnected, so the bad-flit run is checked at
+                                                the top level only.
+Top-level port tests                            An ingress control error or quarantine with a packet open is not checked
+                                                at the top level, because its closing slot carries undefined data that the
+                                                reference model cannot compare.
 Top-level register tests                        The fatal interrupt cause (bit 3) is not raised at the top level, because
-                                                the lanes cannot deliver a flit with a good CRC and a slot count above
-                                                14. The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
+                                                the lanes cannot deliver a flit with a good CRC and a slot count above 14.
+                                                The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
 ==============================================  ==========================================================================
 
 10.4 Weaknesses
@@ -122,4 +125,11 @@ Testbench self-test                             tb_selftest checks the testbench
 Unit testbenches                                The unit testbenches were written by the designers of their units, with
                                                 expected values from their own models. Only the top-level testbench and
                                                 its reference model were written from the specification alone.
+Design review of this change                    The registered take between the ingress and the packer, and the retrain
+                                                started by a bad-flit run, change the architecture but have not been
+                                                through a design review. Their loop cases were reasoned through by their
+                                                designers only.
+Seeds                                           scripts/run_regress.sh (make regress) runs every top-level test with seeds
+                                                1 to 10 in both builds. It has been run for the link health tests only,
+                                                with three seeds in the small build.
 ==============================================  ==========================================================================

@@ -199,11 +199,10 @@ below. Every other output of every unit is a register output.
 =================  =============================================  ================================================
 Unit               Output                                         State
 =================  =============================================  ================================================
-``cxs_ingress``    ``o_cxscrdgntchk``, ``o_cxsactiveackchk``,     Inverter behind the register of the signal, on
-                   ``o_cxsdeacthintchk``                          adapter pins. Open.
-``packer``         ``o_q_take``                                   Combinational from the run selection, the take
-                                                                  loop into the ingress queue. Open, the loop is
-                                                                  being redesigned.
+``cxs_ingress``    ``o_cxscrdgntchk``, ``o_cxsactiveackchk``,     Registered next to their signals.
+                   ``o_cxsdeacthintchk``
+``packer``         ``o_q_take``                                   Registered. The packer selects past the take in
+                                                                  flight (packer chapter).
 ``link_tx``        ``o_pay_ready``, ``o_local_nak_sent``          Listed exceptions (section 11.3.2).
 ``link_rx``        None
 ``unpacker``       None                                           ``o_str_slots``, ``o_str_count`` and
@@ -212,18 +211,15 @@ Unit               Output                                         State
 ``cxs_egress``     ``o_str_pop``                                  Listed exception (section 11.3.2).
 ``lane``           None                                           ``o_rx_aligned`` and ``o_rx_prbs_fail`` are
                                                                   registered from their next state.
-``link_mgr``       ``o_link_up``, ``o_link_active``,              Decodes of the state register. Open.
+``link_mgr``       ``o_link_up``, ``o_link_active``,              Registered from the next state.
                    ``o_retrain``
-``link_mgr``       ``o_tx_mode``, ``o_rx_mode``                   Decode of the state and step registers. Open.
-``link_mgr``       ``o_prdata``, ``o_pslverr``                    Gated by ``pready_r`` on APB pins. Open.
+``link_mgr``       ``o_tx_mode``, ``o_rx_mode``                   Registered from the next state and step.
+``link_mgr``       ``o_prdata``, ``o_pslverr``                    Loaded into their registers when the access
+                                                                  ends.
 =================  =============================================  ================================================
 
-The open items keep their present timing once each decode or check bit is
-computed from the next state and registered, so none of them changes a
-latency. The unit run of the link manager flags its decodes (section 11.5):
-``o_rx_mode``, ``o_tx_mode`` and ``o_retrain`` miss the unit budget by up to
-179.3 ps. ``o_link_up`` meets it in that run, but it drives the flush of most
-of the adapter and matters most at the top level.
+Each of these outputs keeps its former timing, because it is computed from
+the next state and registered, so no latency changed.
 
 11.5 Results
 ============
@@ -249,16 +245,15 @@ Module              Build  Target                                      Worst    
                            (flat)
 ``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616    436.3       0    93
                            with the small parameters
-``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``         -179.3    -599.5  13,305   2,007   1845.8       0  1152
+``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``          124.2       0.0  13,562   2,082   1862.2       0   945
 ``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
 ``snz_link_rx``     Large  ``make synth-unit UNIT=snz_link_rx``           147.9       0.0  43,400   8,531   7295.2       0   387
 ==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
 
-The link manager fails on six register outputs behind decodes, the open
-items of section 11.4 (worst ``o_rx_mode[0]`` at -179.3 ps, then
-``o_retrain``, ``o_rx_mode[1]``, ``o_tx_mode[1]`` and ``o_tx_mode[0]``). Its
-register-to-register slack is 864.6 ps and its worst input-to-register slack
-788.0 ps.
+The link manager meets every unit budget with its outputs registered. Its
+worst path runs from the link enable register to the configuration output
+(124.2 ps), register to register it has 797.1 ps and input to register
+734.0 ps.
 
 The transmit link layer fails on its two listed exceptions: ``o_local_nak_sent``
 from ``i_retrain`` at -133.1 ps against its 417 ps budget, and ``o_pay_ready``
@@ -288,7 +283,8 @@ Module                 State
 ``snz_link_tx``        Large in the table above. Small: not run.
 ``snz_link_rx``        Large in the table above, every output from a register. Small: not run.
 ``snz_link_mgr``       Large in the table above. Small: not run.
-``snz_packer``         Not run. Earlier RTL, large: 120,289 cells, -506.6 ps.
+``snz_packer``         Large: synthesis gave 204,493 cells, its timing run had not finished.
+                       Earlier RTL, large: 120,289 cells, -506.6 ps.
 ``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
 =====================  ===========================================================================
 

@@ -725,30 +725,7 @@ request withdrawn in ACTIVATE, and replays of 1 to 7 and of 128 flits. The
 largest groups of uncovered lines are in ``snz_link_fsm`` (13) and
 ``snz_link_regs`` (7).
 
-12.8 Not yet covered
-====================
-
-The points below are not covered at the top level:
-
-* Link down by a fatal link error, which the lanes cannot cause without a
-  flit with a good CRC and a broken slot map.
-* Parity errors and port quarantine.
-* A continuous-data packet spanning three flits with remote credits
-  exhausted.
-* A link down is taken from CXSDEACTHINT on every ingress port, so a design
-  that went down without asserting it would show as lost packets and
-  session errors on the lanes rather than as a link down.
-* CXSDEACTHINT and deactivation with flits still in flight, beyond the random
-  hints of ``act_races``.
-* The no-progress count of the replay series is not visible at the ports, so
-  the tests check its effect (retrains seen on the lanes) instead.
-* The loss window of a core reset ends when the lanes carry flits both ways
-  and every egress port is in RUN again, which is later than the rise of the
-  link. A packet that starts in between and is lost is counted, not failed.
-* After a link down the interface does not say whether the ingress restarts
-  its 32-slot group count, so the model restarts it on both dies.
-
-12.7 Formal proofs
+12.8 Formal proofs
 ==================
 
 The invariants that random simulation reaches least easily are proved with
@@ -824,3 +801,23 @@ than a pass: a counterexample, an undecided proof, a time-out or an error.
 A proof that fails on the current design stays in the suite and is listed in
 ``dv/formal/known_failures.txt`` with its reason. It is reported as a known
 failure and must still fail with a counterexample.
+
+12.9 Not yet covered
+====================
+
+The points below are not covered at the top level:
+
+* Link down by a fatal link error, which the lanes cannot cause without a
+  flit with a good CRC and a broken slot map.
+* An ingress control error or quarantine with a packet open, whose closing
+  slot carries undefined data that the reference model cannot compare.
+* A link down is taken from CXSDEACTHINT on every ingress port, so a design
+  that went down without asserting it would show as lost packets and
+  session errors on the lanes rather than as a link down.
+* The no-progress count of the replay series is not visible at the ports, so
+  the tests check its effect (retrains seen on the lanes) instead.
+* The loss window of a core reset ends when the lanes carry flits both ways
+  and every egress port is in RUN again, which is later than the rise of the
+  link. A packet that starts in between and is lost is counted, not failed.
+* After a link down the interface does not say whether the ingress restarts
+  its 32-slot group count, so the model restarts it on both dies.
