@@ -867,6 +867,30 @@ module tb_cxs_ingress;
     take(1);
   endtask
 
+  // A violation seals a group whose last slot lies past the 28-slot head
+  // window, so the group end must be written into the store
+  task automatic test_seal_in_store();
+    logic [DATA_W-1:0] fa = pattern(63);
+    int unsigned       base = placement_events;
+    int unsigned       slots = 28 + 1;
+    for (int f = 0; f < int'(28 / S); f++) begin
+      send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 4 * S - 1, 0), 3'd2, 1'b0);
+    end
+    send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 3, 0), 3'd2, 1'b0);
+    send_flit(fa, cntl_word(0, 0, 0, 0, 1, 0, 2, 0), 3'd2, 1'b1);
+    idle(3);
+    check(placement_events == base + 1, "seal in store: violation counted");
+    check(int'(q_count) == slots, $sformatf("seal in store: %0d slots queued (saw %0d)", slots, q_count));
+    check(q_grp_valid && int'(q_grp_len) == slots, "seal in store: group closed on its last slot");
+    take(14);
+    take(14);
+    idle(2);
+    check(int'(q_count) == 1 && q_slots[0].tag.group_end, "seal in store: group end read back from the store");
+    take(1);
+    idle(2);
+    check(q_count == '0, "seal in store: queue empty");
+  endtask
+
   // Flits and returns beyond the credits held
   task automatic test_beyond_credits();
     logic [DATA_W-1:0] fa = pattern(71);
@@ -1010,6 +1034,7 @@ module tb_cxs_ingress;
       test_quarantine_open_group();
       test_quarantine_far_group();
       test_seal_on_violation();
+      test_seal_in_store();
       test_beyond_credits();
       test_clear_mid_traffic();
     end else begin

@@ -38,8 +38,11 @@ PHY lane interface, and the APB4 port has its own clock.
 - Per-stream receive buffers in banked one-port SRAM.
 - Lane striping, word alignment, deskew of up to 8 clocks and shift repair
   with spare lanes.
-- A link manager with sideband messages, training and credit
-  initialization, and APB4 registers.
+- A link manager with sideband messages, training, retrain and credit
+  initialization, APB4 registers and a level interrupt.
+- Link health on an idle or busy link: a run of CRC-bad flits, idle flits
+  included, at a register threshold starts a retrain, which maps failing
+  lanes to spares or takes the link down.
 
 ## Repository
 
@@ -54,7 +57,7 @@ PHY lane interface, and the APB4 port has its own clock.
 ## Running
 
 The test command is `make test`. CI runs `.ci/run`, which calls the first
-four targets below. Every target runs `JOBS` jobs at a time, by default
+five targets below. Every target runs `JOBS` jobs at a time, by default
 one per core (`make test JOBS=2`).
 
 | Target | Function |
@@ -63,14 +66,16 @@ one per core (`make test JOBS=2`).
 | `make elab` | Yosys elaboration of both builds, module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
 | `make test` | Unit and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
+| `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
 | `make coverage` | Every test of `make test` on instrumented builds: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt` |
 | `make regress` | Every top-level test with seeds 1 to 10 on both builds |
 | `make model` | Rumur runs of the two protocol models |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
 
-Verilator 5.052, slang, Yosys with `read_slang`, Rumur for the models, the
-OpenROAD flow for synthesis, and zlib are required.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the proofs,
+Rumur for the models, the OpenROAD flow for synthesis, and zlib are
+required.
 
 ## Measured results
 
@@ -80,39 +85,44 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Figure | Required | Large | Small | Measured by |
 |--------|----------|-------|-------|-------------|
 | Goodput, every port saturated with 64-byte packets | at least 87 % of raw lane bandwidth | 87.50 % | 87.50 % | `make test` (top test `target1`) |
-| Payload-slot bytes carrying packet bytes, lengths 4 to 512 bytes | at least 95 % | 97.7 % | 97.6 % | `make test` (top test `target1`) |
-| Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.9 %, 84.5 % | 97.7 %, 96.6 % | `make test` (top test `target2`) |
+| Payload-slot bytes carrying packet bytes, lengths 4 to 512 bytes | at least 95 % | 97.70 %, 97.78 % | 97.56 %, 97.66 % | `make test` (top test `target1`) |
+| Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.71 %, 96.64 % | `make test` (top test `target2`) |
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 
-The two directions of the link are measured separately, and the target 2
-figures are given for both. All figures use an acknowledgment round trip of
+The two directions of the link are measured separately, and the figures
+with two values give both. All figures use an acknowledgment round trip of
 128 clocks.
 
 Synthesis and timing have been run only on single units, before placement at
-the slow corner, with 30 % of the period as input and output delay. The
-figures below come from `make synth-unit UNIT=<module>`.
+the slow corner. Each unit output must leave from a register, which the unit
+runs check with a 250 ps budget at every port between units, and three listed
+exceptions have their own budgets. The figures below come from
+`make synth-unit UNIT=<module>` in the large build.
 
 | Unit | Worst slack at 600 MHz | Cells | Macros |
 |------|------------------------|-------|--------|
-| `snz_crc32` | +711 ps | 16,654 | 0 |
-| `snz_link_tx` (before replay) | +312 ps | 41,346 | 0 |
-| `snz_link_rx` (before replay) | +706 ps | 43,717 | 0 |
-| `snz_cxs_egress` (before containment) | +231 ps | 4,024 | 0 |
-| `snz_lane` (before PRBS) | +163 ps | 217,160 | 0 |
-| `snz_link_mgr` (before the full register block) | +709 ps | 5,552 | 0 |
-| `snz_packer` | -507 ps (register to register +349 ps) | 120,289 | 0 |
-| `snz_ram_1p`, 128 x 1950 | +949 ps | 1 | 8 |
+| `snz_cxs_egress` | +47.8 ps | 5,534 | 0 |
+| `snz_link_mgr` | +124.2 ps | 13,562 | 0 |
+| `snz_link_rx` | +147.9 ps | 43,400 | 0 |
+| `snz_link_tx` | -133.1 ps (two listed exceptions) | 44,446 | 8 |
+| `snz_packer` | timing not finished | 204,493 | 0 |
 
-The packer misses the clock on its path from the ingress queue count to the
-take, and the full design has not been synthesized. Section 10 of the
-datasheet lists these and every other open item.
+The ingress, lane and unpacker units and the small build have no figures
+from the present RTL, and the full design has not finished synthesis.
+Section 11 of the datasheet gives every run and its state.
 
-`make mutants` applies the 30 deliberate one-line faults of
-`dv/mutants/mutants.tsv` to copies of the RTL: 27 are caught by the test
+`make formal` proves eight properties of the CXS port credits, the packer
+credits, the ingress queue, the retry window, the receive order and the
+stream buffer: five unbounded and three to a stated depth.
+
+`make mutants` applies the 31 deliberate one-line faults of
+`dv/mutants/mutants.tsv` to copies of the RTL: 28 are caught by the test
 named in the table, one is proved equivalent, and two are waived with their
 reasons in `dv/mutants/waived.txt`.
 
 The protocol models (`make model`) check 7,520 states of the activation
 handshake and 8,278,012 states of go-back-N, and 15 planted protocol faults
 are each caught by the check they name.
+
+`.ci/run` took CITIME on eight cores. It has not been timed on two cores.
