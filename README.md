@@ -108,8 +108,9 @@ exceptions have their own budgets. The figures below come from
 | `snz_link_tx` | -133.1 ps (two listed exceptions) | 44,446 | 8 |
 | `snz_packer` | timing not finished | 204,493 | 0 |
 
-The ingress, lane and unpacker units and the small build have no figures
-from the present RTL, and the full design has not finished synthesis.
+The ingress, lane and unpacker units, and every small-build unit but the
+egress (+150.5 ps, 2,798 cells), have no figures from the present RTL, and
+the full design has not finished synthesis.
 Section 11 of the datasheet gives every run and its state.
 
 `make formal` proves eight properties of the CXS port credits, the packer
