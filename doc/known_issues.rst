@@ -59,9 +59,9 @@ Formal depth                                    The packer proof is bounded to 6
                                                 unbounded. The packer proof uses a model of the ingress queue views,
                                                 because the real queues did not finish elaborating in 20 minutes.
 CI on two cores                                 .ci/run has been timed only on eight cores (lint, elaboration, tests and
-                                                proofs 972 s). A run restricted to two cores was stopped after an hour on
-                                                a machine that was fully loaded by other jobs, so the two-core figure is
-                                                not measured.
+                                                proofs 867 s, 1,462 s in all). A run restricted to two cores was stopped
+                                                after an hour on a machine that was fully loaded by other jobs, so the
+                                                two-core figure is not measured.
 ==============================================  ==========================================================================
 
 10.3 Features and tests not yet built

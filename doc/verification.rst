@@ -642,8 +642,8 @@ C++ files differently. ``scripts/run_top.sh`` now keeps the reference's
 value, and a mutant of the same source then changes two files.
 
 A full ``.ci/run`` with ``JOBS=8`` on an eight-core machine, in a fresh
-clone with an empty home folder, took 972 s for lint, elaboration, tests and
-proofs and 1,553 s in all. The machine also carried one synthesis run at the
+clone with an empty home folder, took 867 s for lint, elaboration, tests and
+proofs and 1,462 s in all. The machine also carried one synthesis run at the
 time. A run restricted to two cores (``JOBS=2`` under ``taskset -c 0,1``)
 was started earlier on the same machine while it was fully loaded by other
 jobs and was stopped after about an hour, in the compile of the large
