@@ -644,10 +644,12 @@ value, and a mutant of the same source then changes two files.
 A full ``.ci/run`` with ``JOBS=8`` on an eight-core machine, in a fresh
 clone with an empty home folder, took 867 s for lint, elaboration, tests and
 proofs and 1,462 s in all. The machine also carried one synthesis run at the
-time. A run restricted to two cores (``JOBS=2`` under ``taskset -c 0,1``)
-was started earlier on the same machine while it was fully loaded by other
-jobs and was stopped after about an hour, in the compile of the large
-top-level testbench, so the two-core figure is not measured.
+time. A run of the same tree restricted to two cores (``JOBS=2`` under
+``taskset -c 0,1``, the other cores carrying one synthesis run) took 2,406 s
+for lint, elaboration, tests and proofs. Its mutant stage, which runs one
+mutant at a time on two cores, had killed 3 of the 28 mutants, the three
+top-level ones, after a further 10 minutes, and had not finished when this
+was written, so the two-core total is not measured.
 
 12.7 Coverage
 =============
