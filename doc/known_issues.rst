@@ -37,12 +37,15 @@ Item                                            Reason
                                                 (budget 417 ps) and i_far to o_pay_ready by 115.0 ps (budget 667 ps).
                                                 Every other endpoint of the unit meets the clock. Two restructurings are
                                                 named in section 11 and not yet made.
-Full-size synthesis                             make synth of the large build has not finished. A hierarchical run of the
-                                                RTL as it stood before the unpacker and take-loop changes was still in
-                                                generic technology mapping after 2 h 40 min. snz_unpacker alone was
-                                                stopped twice (flat: more than 17 minutes in ABC on 315,938 gates;
-                                                hierarchical: one stream buffer still mapping after 42 minutes on a loaded
-                                                machine). There is no full-design slack, cell count or area.
+Full-size synthesis                             make synth of the large build has no timing result. A hierarchical run
+                                                (SYNTH_HIERARCHICAL=1) of the RTL as it stood before the take-loop,
+                                                boundary and link health changes finished synthesis in 4 h 22 min on a
+                                                loaded machine: 1,784,808 cells including 80 macros (8 fakeram7_256x256,
+                                                72 fakeram7_64x256) and 362,148 um2, of which the unpacker is 187,000 um2.
+                                                Its timing run had not finished when this was written, and the present RTL
+                                                has not been synthesized whole. snz_unpacker alone was stopped twice
+                                                (flat: more than 17 minutes in ABC on 315,938 gates; hierarchical: one
+                                                stream buffer still mapping after 42 minutes).
 Unit cell counts                                Only snz_cxs_egress (both builds), snz_link_mgr, snz_link_tx and
                                                 snz_link_rx have cell counts from the present RTL (section 11.5). The
                                                 lane, unpacker, packer timing and ingress runs, and every other small-

@@ -291,6 +291,14 @@ Module                 State
 Only one synthesis ran at a time. With a flat unpacker run of more than half
 an hour and the machine loaded, the remaining units did not fit in the time.
 
+A full ``make synth`` of the large build, run hierarchically on the RTL as it
+stood before the registered take, the registered unit outputs and the
+bad-flit rule, finished synthesis after 4 h 22 min on a loaded machine. It
+gave 1,784,808 cells, 80 of them macros (8 ``fakeram7_256x256`` and 72
+``fakeram7_64x256``), and 362,148 um2, of which the unpacker is about
+187,000 um2 and flip-flops 79,885 um2. Its timing run had not finished when
+these results were written.
+
 11.6 Synthesis run time
 =======================
 

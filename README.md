@@ -110,7 +110,8 @@ exceptions have their own budgets. The figures below come from
 
 The ingress, lane and unpacker units, and every small-build unit but the
 egress (+150.5 ps, 2,798 cells), have no figures from the present RTL, and
-the full design has not finished synthesis.
+the full design has been synthesized only on the RTL from before the
+latest changes (1,784,808 cells, 362,148 um2, timing not finished).
 Section 11 of the datasheet gives every run and its state.
 
 `make formal` proves eight properties of the CXS port credits, the packer
