@@ -61,10 +61,6 @@ Formal depth                                    The packer proof is bounded to 6
                                                 the unpacker tail proof to 13 (make formal). The other five proofs are
                                                 unbounded. The packer proof uses a model of the ingress queue views,
                                                 because the real queues did not finish elaborating in 20 minutes.
-CI on two cores                                 .ci/run took 1,462 s on eight cores (lint, elaboration, tests and proofs
-                                                867 s). Restricted to two cores it took 2,406 s up to the mutant stage,
-                                                which had not finished when this was written, so the two-core total is not
-                                                measured.
 ==============================================  ==========================================================================
 
 10.3 Features and tests not yet built

@@ -645,11 +645,9 @@ A full ``.ci/run`` with ``JOBS=8`` on an eight-core machine, in a fresh
 clone with an empty home folder, took 867 s for lint, elaboration, tests and
 proofs and 1,462 s in all. The machine also carried one synthesis run at the
 time. A run of the same tree restricted to two cores (``JOBS=2`` under
-``taskset -c 0,1``, the other cores carrying one synthesis run) took 2,406 s
-for lint, elaboration, tests and proofs. Its mutant stage, which runs one
-mutant at a time on two cores, had killed 3 of the 28 mutants, the three
-top-level ones, after a further 10 minutes, and had not finished when this
-was written, so the two-core total is not measured.
+``taskset -c 0,1``, the other cores carrying one synthesis run) passed in
+4,179 s, of which lint, elaboration, tests and proofs took 2,406 s and the
+mutants, one at a time, the rest.
 
 12.7 Coverage
 =============

@@ -127,6 +127,5 @@ The protocol models (`make model`) check 7,520 states of the activation
 handshake and 8,278,012 states of go-back-N, and 15 planted protocol faults
 are each caught by the check they name.
 
-`.ci/run` took 1,462 s on eight cores (section 12.6 of the datasheet). On
-two cores it took 2,406 s up to the mutant stage, and its total is not yet
-measured.
+`.ci/run` passed in 1,462 s on eight cores and in 4,179 s restricted to two
+cores (section 12.6 of the datasheet).
