@@ -110,4 +110,5 @@ mutants:
 # Synthesis and timing on ASAP7, outside CI
 # -----------------------------------------------------------------------------
 include syn/synth.mk
+include syn/pnr.mk
 include dv/formal/formal.mk

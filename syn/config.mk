@@ -51,3 +51,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Repair keeps 20 ps of hold slack at the fast corner before routing, because
+# the routed parasitics can take back a few picoseconds.
+export HOLD_SLACK_MARGIN    ?= 20
+export POST_FINAL_REPORT_TCL = $(SNZ_ROOT)/syn/pnr_report.tcl

@@ -69,6 +69,33 @@ foreach port [all_outputs] {
 }
 
 # -----------------------------------------------------------------------------
+# Clock reference of the port delays
+# -----------------------------------------------------------------------------
+# A unit run measures every port delay from the clock at one register of the
+# unit instead of the clock pin. After clock tree synthesis the neighbouring
+# units see about the same insertion delay, so it must not be charged to one
+# side of the port. Before the tree is built the delays are unchanged.
+proc snz_reference {clock} {
+  set pins {}
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    lappend pins [get_full_name $pin]
+  }
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $pins] 0]]]
+}
+
+set clk_ref  {}
+set pclk_ref {}
+if {!$snz_top} {
+  set clk_ref [snz_reference clk]
+  if {[llength $pclk_port] > 0} {
+    set pclk_ref [snz_reference pclk]
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Chip boundary delays
 # -----------------------------------------------------------------------------
 # Share of the period taken outside the adapter
@@ -78,12 +105,12 @@ set out_min      -30
 
 set clk_io_max [expr {$clk_period * $io_max_share}]
 if {[llength $clk_inputs] > 0} {
-  set_input_delay  -max $clk_io_max -clock clk $clk_inputs
-  set_input_delay  -min $in_min     -clock clk $clk_inputs
+  set_input_delay  -max $clk_io_max -clock clk {*}$clk_ref $clk_inputs
+  set_input_delay  -min $in_min     -clock clk {*}$clk_ref $clk_inputs
 }
 if {[llength $clk_outputs] > 0} {
-  set_output_delay -max $clk_io_max -clock clk $clk_outputs
-  set_output_delay -min $out_min    -clock clk $clk_outputs
+  set_output_delay -max $clk_io_max -clock clk {*}$clk_ref $clk_outputs
+  set_output_delay -min $out_min    -clock clk {*}$clk_ref $clk_outputs
 }
 
 # -----------------------------------------------------------------------------
@@ -97,12 +124,12 @@ set unit_in_max  $unit_launch
 set unit_out_max [expr {$clk_period - $unit_launch}]
 
 if {[llength $unit_inputs] > 0} {
-  set_input_delay  -max $unit_in_max  -clock clk $unit_inputs
-  set_input_delay  -min $in_min       -clock clk $unit_inputs
+  set_input_delay  -max $unit_in_max  -clock clk {*}$clk_ref $unit_inputs
+  set_input_delay  -min $in_min       -clock clk {*}$clk_ref $unit_inputs
 }
 if {[llength $unit_outputs] > 0} {
-  set_output_delay -max $unit_out_max -clock clk $unit_outputs
-  set_output_delay -min $out_min      -clock clk $unit_outputs
+  set_output_delay -max $unit_out_max -clock clk {*}$clk_ref $unit_outputs
+  set_output_delay -min $out_min      -clock clk {*}$clk_ref $unit_outputs
 }
 
 # -----------------------------------------------------------------------------
@@ -156,13 +183,13 @@ if {!$snz_top} {
       if {[llength $ports] == 0} {
         error "no input $name on $module"
       }
-      set_input_delay -max $valid -clock clk $ports
+      set_input_delay -max $valid -clock clk {*}$clk_ref $ports
     } else {
       set ports [snz_ports_named $unit_outputs $name]
       if {[llength $ports] == 0} {
         error "no output $name on $module"
       }
-      set_output_delay -max [expr {$clk_period - $valid}] -clock clk $ports
+      set_output_delay -max [expr {$clk_period - $valid}] -clock clk {*}$clk_ref $ports
     }
   }
 }
@@ -173,12 +200,12 @@ if {!$snz_top} {
 if {[llength $pclk_port] > 0} {
   set pclk_io_max [expr {$pclk_period * $io_max_share}]
   if {[llength $pclk_inputs] > 0} {
-    set_input_delay  -max $pclk_io_max -clock pclk $pclk_inputs
-    set_input_delay  -min $in_min      -clock pclk $pclk_inputs
+    set_input_delay  -max $pclk_io_max -clock pclk {*}$pclk_ref $pclk_inputs
+    set_input_delay  -min $in_min      -clock pclk {*}$pclk_ref $pclk_inputs
   }
   if {[llength $pclk_outputs] > 0} {
-    set_output_delay -max $pclk_io_max -clock pclk $pclk_outputs
-    set_output_delay -min $out_min     -clock pclk $pclk_outputs
+    set_output_delay -max $pclk_io_max -clock pclk {*}$pclk_ref $pclk_outputs
+    set_output_delay -min $out_min     -clock pclk {*}$pclk_ref $pclk_outputs
   }
 
   # Paths between the clocks are not timed because the clocks have no phase
