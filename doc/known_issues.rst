@@ -50,8 +50,12 @@ Unit cell counts                                Only snz_cxs_egress (both builds
                                                 snz_link_rx have cell counts from the present RTL (section 11.5). The
                                                 lane, unpacker, packer timing and ingress runs, and every other small-
                                                 build run, are not done, so the layout plan of make pnr is open.
-make pnr, hold and the gate-level check         Not built or run. No fast-corner or hold figure, no placement or routing,
-                                                and no Icarus run of a netlist from X.
+make pnr, hold and the gate-level check         make pnr has laid out only snz_cxs_egress, which meets every sign-off
+                                                check at both corners. snz_link_mgr was not finished in the time given,
+                                                snz_link_rx and snz_link_tx (planned whole) were not run, and
+                                                snz_cxs_ingress, snz_packer, snz_unpacker and snz_lane have no layout
+                                                size under 40,000 cells and are not in the plan (section 11.9). No
+                                                Icarus run of a netlist from X.
 Coverage                                        make coverage is built but has run only on part of the suite (the ingress,
                                                 egress, packer and unpacker unit tests and 38 small-build top-level runs):
                                                 97.4 % of lines, 97.0 % of branches and 107 of 131 cover point bins. The

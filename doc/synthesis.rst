@@ -361,3 +361,154 @@ The items below were not run, and no figure in this section stands for them.
   before clock tree synthesis.
 * No placement, clock tree synthesis or routing was run, so no figure
   includes wire delay, clock skew or the reset buffer tree.
+
+11.9 Layout
+===========
+
+The units are laid out with the stock OpenROAD flow on ASAP7, from the same
+configuration (``syn/config.mk``) and constraint file (``syn/constraint.sdc``)
+as synthesis. Each layout runs synthesis, floorplan, placement, clock tree
+synthesis, global and detailed routing and finishing, and is then timed at
+the slow (``WC``) and the fast (``BC``) corner with the parasitics that
+OpenRCX extracts from the routed layout. The layout target is not part of CI.
+
+11.9.1 Running the layout
+-------------------------
+
+The target below is defined in ``syn/pnr.mk`` and runs ``syn/pnr.sh``.
+
+===============================================  ==================================================
+Target                                           Action
+===============================================  ==================================================
+``make pnr``                                     Lay out every row of the layout plan
+                                                 (``syn/pnr_plan.txt``) in turn
+``make pnr UNIT=<module>``                       Lay out one module at its default parameters
+``make pnr UNIT=<module> PNR_PARAMS="N V ..."``  Lay out one module with the given top parameters
+===============================================  ==================================================
+
+The variables below can be set on the command line or in the environment.
+
+==================  ======================  ==========================================================
+Variable            Default                 Use
+==================  ======================  ==========================================================
+``PNR_PARAMS``      empty                   Top parameters as name and value pairs
+``PNR_TAG``         from ``PNR_PARAMS``     Suffix of the output folder name
+``NUM_CORES``       2                       Threads of the flow
+``PNR_PLAN``        ``syn/pnr_plan.txt``    Layout plan
+``FLOW_HOME``       ``/opt/orfs/flow``      OpenROAD flow scripts
+==================  ======================  ==========================================================
+
+Every layout is written to ``build/pnr/<module>`` or, with parameters,
+``build/pnr/<module>_<tag>``, which is cleared at the start of the run. The
+folder holds the flow's ``logs``, ``reports`` and ``results`` trees, the
+flow output (``flow.log``) and the wall time of the run (``runtime.txt``).
+The flow runs at ``nice`` 5 with ``TMPDIR`` set to ``/tmp``.
+
+After each layout ``scripts/check_pnr.py`` reads its reports and prints one
+line, which starts with ``PASS`` or ``FAIL`` and gives the utilization, the
+die size, the setup and hold worst and total negative slack at each corner,
+the unrouted nets, the router DRC count and the run time. A layout fails on
+any of the items below.
+
+* Negative setup or hold slack, worst or total, at either corner.
+* A port through which a path runs with no minimum or no maximum delay on it.
+* An unrouted net, or a DRC violation left by the detailed router.
+* A missing report, a missing or unparsed line of the sign-off report, or a
+  router DRC report whose count differs from the router log.
+* A worst setup slack in the flow's own final report that differs from the
+  worse of the two corners.
+
+``make pnr`` fails when any layout fails or when the flow stops.
+
+11.9.2 Flow settings and constraints
+------------------------------------
+
+The settings below apply to layout only. Those of section 11.2 apply too.
+
+==========================  ==============================  ==============================================
+Setting                     Value                           Reason
+==========================  ==============================  ==============================================
+``SYNTH_HIERARCHICAL``      1                               Same netlist as ``make synth-unit``
+``CORE_UTILIZATION``        40                              Die size from the cell area
+``PLACE_DENSITY``           0.60
+``HOLD_SLACK_MARGIN``       20 ps                           Repair leaves some hold slack for the change
+                                                            from estimated to extracted parasitics
+``POST_FINAL_REPORT_TCL``   ``syn/pnr_report.tcl``          Slack per corner, port delays and unrouted
+                                                            nets after finishing
+==========================  ==============================  ==============================================
+
+The flow repairs setup and hold after clock tree synthesis and again after
+global routing, each time at both corners of ``CORNERS``, so hold is repaired
+at ``BC`` by the flow itself. Its final report gives the worst slack over
+both corners only. ``syn/pnr_report.tcl`` therefore writes the setup and hold
+worst and total negative slack of each corner to ``pnr_signoff.rpt``, with the
+worst paths in ``pnr_setup.rpt`` and ``pnr_hold.rpt``.
+
+In a unit run every port delay of section 11.3 is measured from the clock at
+one register of the unit (``-reference_pin``, the first register clock pin by
+name in each clock domain) instead of from the clock pin. The neighbouring
+unit receives its clock with about the same insertion delay, so the delay of
+the clock tree must not be charged to one side of the boundary. Measured from
+the clock pin, the first egress layout still failed setup by 43.1 ps at a
+register output (``o_quarantined``) after repair following clock tree
+synthesis, and hold at 556 endpoints, mostly input registers, where repair
+stopped at the flow's buffer limit with 54.7 ps still missing.
+Before the clock tree is built the reference pin has no delay, so synthesis
+timing is unchanged. The top level keeps delays measured from its clock pins.
+
+11.9.3 Layout plan
+------------------
+
+A unit of up to 40,000 cells is laid out whole. A larger unit is laid out at
+a size reduced by its parameters (fewer lanes, ports or slots), and the
+small build's parameters are used where they bring it under 40,000 cells.
+The plan below lists each unit with the cell count of ``make synth-unit`` at
+its default parameters and the size at which it is laid out. Only the rows
+with a layout size are in ``syn/pnr_plan.txt``.
+
+=====================  ===========  ================  ==============================================
+Unit                   Cells        Layout size       Reason
+=====================  ===========  ================  ==============================================
+``snz_cxs_egress``     5,534        Large, whole      Under 40,000 cells
+``snz_link_mgr``       13,562       Large, whole      Under 40,000 cells
+``snz_link_rx``        43,400       Large, whole      The only parameter is the retry depth, which
+                                                      sets a sequence constant and does not change
+                                                      the flit datapath, so no parameter reduces the
+                                                      unit
+``snz_link_tx``        44,446 and   Large, whole      The retry depth sets only the depth of the
+                       8 macros                       retry buffer macros. The flit datapath is
+                                                      fixed at 256 bytes and no parameter reduces it
+``snz_cxs_ingress``    183,778      Not planned       No size under 40,000 cells has been measured.
+                                                      Scaled by its data width and queue slots, the
+                                                      small build would still have about 66,000
+                                                      cells (an estimate, not synthesized)
+``snz_packer``         204,493      Not planned       No size under 40,000 cells has been measured
+``snz_unpacker``       Not known    Not planned       No synthesis has finished (section 11.6)
+``snz_lane``           Not known    Not planned       Not synthesized on the present RTL
+=====================  ===========  ================  ==============================================
+
+11.9.4 Results
+--------------
+
+The layouts below were run one at a time with ``make pnr UNIT=<module>`` at
+the default (large) parameters and ``NUM_CORES=2``, on an 8-core machine
+shared with other jobs at a load average between 14 and 21, so the run times
+are only a rough guide. Slack is from the final timing after finishing, with
+parasitics extracted from the routed layout. Every slack is in picoseconds,
+given as worst and total negative slack.
+
+==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
+Unit                Util.  Die          WC setup      WC hold       BC setup      BC hold       Unrouted  DRC  Time
+                    (%)    (um)                                                                 nets           (min)
+==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
+``snz_cxs_egress``  44.7   48.3 x 48.3  +50.5 / 0.0   +64.5 / 0.0   +178.7 / 0.0  +23.1 / 0.0   0         0    43
+==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
+
+The egress layout passes every check of section 11.9.1. Its worst setup path
+is the listed exception from ``i_str_slots`` to ``o_str_pop`` (+50.5 ps at
+``WC``), and its worst hold path is a registered CXS data output at ``BC``
+(+23.1 ps). The flow's repair found no setup or hold violation after clock
+tree synthesis or after global routing. Detailed routing took 30 of the 43
+minutes and left 1,328 violations after its first pass and none after its
+last. Utilization is the cell area over the core area after finishing,
+against 40 % at the floorplan.

@@ -72,6 +72,7 @@ one per core (`make test JOBS=2`).
 | `make model` | Rumur runs of the two protocol models |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
+| `make pnr` | Layout of the units in `syn/pnr_plan.txt` (or one with `UNIT=<module>`) through routing, checked at the slow and fast corners |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the proofs,
 Rumur for the models, the OpenROAD flow for synthesis, and zlib are
@@ -113,6 +114,17 @@ egress (+150.5 ps, 2,798 cells), have no figures from the present RTL, and
 the full design has been synthesized only on the RTL from before the
 latest changes (1,784,808 cells, 362,148 um2, timing not finished).
 Section 11 of the datasheet gives every run and its state.
+
+The units are laid out by `make pnr` whole where they have up to 40,000
+cells. The egress (5,534 cells) and the link manager (13,562 cells) are laid
+out whole. The receive and transmit link layers (43,400 and 44,446 cells)
+are planned whole because no parameter reduces their flit datapath. The
+ingress, packer, unpacker and lane have no size under 40,000 cells yet and
+are not in the plan. Only the egress has been laid out so far, with every
+net routed, no router DRC violation and positive setup and hold slack at
+both corners at 600 MHz (+50.5 ps setup at the slow corner, +23.1 ps hold at
+the fast corner). Section 11.9 of the datasheet gives the plan and the
+results.
 
 `make formal` proves eight properties of the CXS port credits, the packer
 credits, the ingress queue, the retry window, the receive order and the
