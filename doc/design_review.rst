@@ -2,10 +2,11 @@
 9. Design review
 ================
 
-The architecture was reviewed before design work began, and a second set of
-cases was raised against the plan later. Each row gives the failing case, its
-severity, the fix or the reason for none, and the test or run that covers it.
-Section 10 lists what is still open.
+The architecture was reviewed before design work began, a second set of cases
+was raised against the plan later, and three later changes to the architecture
+were reviewed in the same way. Each row gives the failing case, its severity,
+the fix or the reason for none, and the test or run that covers it. Section 10
+lists what is still open.
 
 9.1 Architecture review
 =======================
@@ -74,7 +75,116 @@ No.   Failing case                                  Severity  Fix               
                                                               (assertions)
 ====  ============================================  ========  ==================================================  ========================================
 
-9.3 Protocol models
+9.3 Third review
+================
+
+Three later changes to the architecture were reviewed against the requirements
+and this datasheet alone. They are the registered take between the ingress
+queues and the packer, the link health rule of section 4.6 with the quarantine
+interrupt rule of section 6.5, and a registered NAK-sent indication between the
+link layers in place of the combinational one of section 11.3.2, with the NAK
+bit of the next header masked while the indication is set. The cases below were
+worked through clock by clock and showed no fault:
+
+* a take in flight at a link down, which the ingress ignores while it empties
+  its queue and which the packer clears in the same clock
+* credit initialization, which comes only in the first clock of ACTIVE after
+  CREDIT_INIT, when no take can be in flight
+* a group that spills across the take in flight, which continues from the
+  group length given for the in-flight offset
+* 15 credits, a 32-slot group and a 14-slot take against 112 and 80 slots, and
+  one port at full rate with 32-slot groups, which peaks at about 36 slots
+* a retrain with a NAK pending, or with the flit that carries the NAK dropped
+  from the transmit pipeline
+* a bad-flit run across writes of BAD_FLIT_THRESHOLD, lowered below the count
+  or raised from 0 with the count already past it (top test
+  health_lane_errors_active covers the second)
+* a quarantine entry in the first clock after a clear, which still shows as a
+  rising edge of the quarantined bit
+* the registered NAK-sent indication in the small build, where it falls
+  between two ticks
+
+The acknowledgment round trip is unchanged, because none of the three changes
+adds a clock between the retry write and the freeing acknowledge. The faults
+found are listed below.
+
+====  ============================================  ========  ==================================================  ========================================
+No.   Failing case                                  Severity  Fix                                                 Test or run
+====  ============================================  ========  ==================================================  ========================================
+1     Large build, packer taking nothing because    Medium    Count credited flits that are sampled but not yet   needed: ingress unit test with a flit in
+      the remote pool is empty. Clock n: 52 slots             in o_q_count: o_q_count + (credits + pending + 1)   every credited clock and no take,
+      queued, 15 credits out, a flit is sampled.              x slots_per_flit <= QUEUE_SLOTS, in section         checking the corrected room test in
+      Clock n+1: the flit is checked and its                  7.1.5.3 and in snz_ing_queue_room_a. With one       every clock
+      credit retired, and its 4 slots are written             pending flit both queues still keep 48 slots for a
+      only at the end of the clock, so o_q_count              32-slot group and a 14-slot take. The ingress unit
+      is still 52 and 52 + (14 + 1) x 4 = 112                 testbench fills the queue to exactly QUEUE_SLOTS,
+      passes the room test of section 7.1.5.3 and             so the RTL may already count it and only the
+      a credit is granted. Clock n+2: 56 slots                datasheet needs the change
+      queued and 15 credits out need 116 slots, so
+      the queue overflows by one CXS flit when the
+      upstream spends them (82 slots for 80 in the
+      small build)
+2     Clock c-1: the packer takes 14 slots of port  Low       Add the missing sentence to section 7.1.6.2 and to  needed: ingress unit test with a 14-slot
+      p, ending inside a spilled group (in_group_r            the row of section 2.7 on a quarantine clear with   take and a spilled group in the clear
+      set). Clock c: o_q_take is 14 and                       a packet queued                                     clock, and a top-level clear with slots
+      quarantine_clear reaches the port. Section                                                                  still queued
+      7.1.6.2 says the clear resets the port, but
+      not whether the slot queue is kept and the
+      take applied. If the queue is reset, the
+      take pops slots queued after the clear and
+      the packer, which selected past the take, is
+      14 slots out of step. Missing sentence: a
+      quarantine clear keeps the slot queue and
+      applies i_q_take in the clear clock
+3     Clock r: die A enters RETRAIN and clears      Low       Hold synced_r, discard_r, nak_r and the bad-flit    needed: retrain with a longer sideband
+      synced_r. Clocks r+1 to about r+80: die B               count at 0 while i_retrain is high, and in RETRAIN  delay one way, so that one die leaves
+      stays ACTIVE until A's RETRAIN message                  only accept a good data flit with d = 0 (sections   RETRAIN last, and BAD_FLIT_THRESHOLD 2
+      arrives, and its flits already on the lanes             7.3.3 and 5.4). The count and the                   on the other, checking CRC_ERRORS,
+      reach A, whose lanes stay in DATA in the                missing-good-flit timer then start from the first   NAKS_SENT and RETRAINS
+      request step, so a good one sets synced_r               good flit after the return
+      again (a bad one can enter discard and
+      request a NAK). Clock a: A returns to ACTIVE
+      with synced_r set, while B, which can leave
+      up to one sideband message later, still
+      sends alignment markers. From a+1 A counts
+      every marker as crc_error, sends a NAK and
+      adds it to the bad-flit count, and a
+      BAD_FLIT_THRESHOLD below the number of
+      markers starts another retrain. Missing
+      sentence: synced_r, discard_r and nak_r are
+      held at 0 while i_retrain is high
+4     Small build, one direction dead under         Low       Reword section 4.6: in the large build a dead link  needed: small-build dead direction under
+      traffic from clock g. The 512th bad flit                is found in 512 clocks, sooner than four replays,   traffic, expecting one retrain from
+      arrives at about g + 2,048, because a flit              and in the small build both rules take about 2,048  either trigger
+      takes four clocks. The NAK timer resends the            clocks, so either can start the retrain of a busy
+      NAK every 512 clocks, so the fourth replay              link
+      without progress retrains at about g +
+      1,600, before any bad-flit run, and
+      BAD_FLIT_RUNS does not rise. Section 4.6
+      says the run is found sooner than the four
+      replays of 512 clocks, which holds only in
+      the large build (512 clocks)
+5     Registered NAK-sent indication, large build.  Low       State in section 7.3.4 that the indication is set   needed: large-build link unit test with
+      Clock t-1: a corrupted idle flit enters                 only by a tick whose header carried the NAK and     a bad idle flit, the expected flit and a
+      discard and requests a NAK. Clock t: the                lasts one clock, that a NAK requested in the clock  bad flit in consecutive clocks, and a
+      header carries it (acknowledge e-1), the                of the delayed clear stays pending, and that the    top-level check that NAKS_SENT equals
+      expected data flit e ends discard and                   NAK timer starts in the clock after the clear.      the NAK headers on the lanes
+      withdraws the NAK, and the registered                   Change snz_link_tx_header_a and
+      indication is set. Clock t+1: flit e+1 has a            snz_link_rx_nak_once_a to match. No data is lost
+      bad CRC and requests a new NAK in the clock             either way, because the NAK of clock t already
+      in which the indication clears the old one,             replays flit e+1
+      and no rule says which wins. Nor does any
+      rule say whether a tick with a pending but
+      masked NAK (clock t+1 of a single error)
+      sets the indication again, which would count
+      two NAKs in NAKS_SENT and mask the header of
+      t+2. The small build has no such meeting,
+      because the indication falls between ticks
+      and received flits are four clocks apart.
+      The missing sentences are in the fix column
+====  ============================================  ========  ==================================================  ========================================
+
+9.4 Protocol models
 ===================
 
 The two protocol models changed the specification in two places, and both
