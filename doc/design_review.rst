@@ -111,23 +111,19 @@ found are listed below.
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run
 ====  ============================================  ========  ==================================================  ========================================
-1     Large build, packer taking nothing because    Medium    Count credited flits that are sampled but not yet   needed: ingress unit test with a flit in
-      the remote pool is empty. Clock n: 52 slots             in o_q_count: o_q_count + (credits + pending + 1)   every credited clock and no take,
-      queued, 15 credits out, a flit is sampled.              x slots_per_flit <= QUEUE_SLOTS, in section         checking the corrected room test in
-      Clock n+1: the flit is checked and its                  7.1.5.3 and in snz_ing_queue_room_a. With one       every clock
-      credit retired, and its 4 slots are written             pending flit both queues still keep 48 slots for a
-      only at the end of the clock, so o_q_count              32-slot group and a 14-slot take. The ingress unit
-      is still 52 and 52 + (14 + 1) x 4 = 112                 testbench fills the queue to exactly QUEUE_SLOTS,
-      passes the room test of section 7.1.5.3 and             so the RTL may already count it and only the
-      a credit is granted. Clock n+2: 56 slots                datasheet needs the change
-      queued and 15 credits out need 116 slots, so
-      the queue overflows by one CXS flit when the
-      upstream spends them (82 slots for 80 in the
-      small build)
-2     Clock c-1: the packer takes 14 slots of port  Low       Add the missing sentence to section 7.1.6.2 and to  needed: ingress unit test with a 14-slot
-      p, ending inside a spilled group (in_group_r            the row of section 2.7 on a quarantine clear with   take and a spilled group in the clear
-      set). Clock c: o_q_take is 14 and                       a packet queued                                     clock, and a top-level clear with slots
-      quarantine_clear reaches the port. Section                                                                  still queued
+1     Large build, packer taking nothing because    Low       None in the logic. ``credits`` is the registered    Ingress unit test (test_fill: a flit in
+      the remote pool is empty. Clock n: 52 slots             count, which still holds the credit of the flit in  every credited clock with no take, the
+      queued, 15 credits out, a flit is sampled.              the check stage, and that flit's slots enter        queue full at exactly QUEUE_SLOTS), with
+      Clock n+1: if its credit were retired before            ``o_q_count`` at the same edge as its credit        snz_ing_queue_room_a checked in every
+      its 4 slots are counted, 52 + (14 + 1) x 4 =            leaves, so the room test is conservative by one     clock
+      112 would pass the room test of section                 flit in that clock. Section 7.1.5.3 now says so
+      7.1.5.3 and the queue would be committed to
+      116 slots at n+2. The datasheet did not say
+      when the credit leaves the count
+2     Clock c-1: the packer takes 14 slots of port  Low       Sentence added to section 7.1.6.2: the clear keeps  needed: ingress unit test with a 14-slot
+      p, ending inside a spilled group (in_group_r            the slot queue and applies the take of its own      take and a spilled group in the clear
+      set). Clock c: o_q_take is 14 and                       clock, as the logic already does (the queue is      clock, and a top-level clear with slots
+      quarantine_clear reaches the port. Section              emptied only at a link down)                        still queued
       7.1.6.2 says the clear resets the port, but
       not whether the slot queue is kept and the
       take applied. If the queue is reset, the
@@ -136,12 +132,12 @@ No.   Failing case                                  Severity  Fix               
       14 slots out of step. Missing sentence: a
       quarantine clear keeps the slot queue and
       applies i_q_take in the clear clock
-3     Clock r: die A enters RETRAIN and clears      Low       Hold synced_r, discard_r, nak_r and the bad-flit    needed: retrain with a longer sideband
-      synced_r. Clocks r+1 to about r+80: die B               count at 0 while i_retrain is high, and in RETRAIN  delay one way, so that one die leaves
-      stays ACTIVE until A's RETRAIN message                  only accept a good data flit with d = 0 (sections   RETRAIN last, and BAD_FLIT_THRESHOLD 2
-      arrives, and its flits already on the lanes             7.3.3 and 5.4). The count and the                   on the other, checking CRC_ERRORS,
-      reach A, whose lanes stay in DATA in the                missing-good-flit timer then start from the first   NAKS_SENT and RETRAINS
-      request step, so a good one sets synced_r               good flit after the return
+3     Clock r: die A enters RETRAIN and clears      Low       Already so in the logic: while i_retrain is high    needed: retrain with a longer sideband
+      synced_r. Clocks r+1 to about r+80: die B               the first-good-flit flag is held at 0 and the       delay one way, so that one die leaves
+      stays ACTIVE until A's RETRAIN message                  discard state, pending NAK and bad-flit count are   RETRAIN last, and BAD_FLIT_THRESHOLD 2
+      arrives, and its flits already on the lanes             cleared, so markers sent after the return are not   on the other, checking CRC_ERRORS,
+      reach A, whose lanes stay in DATA in the                counted before the next good flit. Section 7.3.3    NAKS_SENT and RETRAINS
+      request step, so a good one sets synced_r               now says so
       again (a bad one can enter discard and
       request a NAK). Clock a: A returns to ACTIVE
       with synced_r set, while B, which can leave
@@ -153,11 +149,11 @@ No.   Failing case                                  Severity  Fix               
       markers starts another retrain. Missing
       sentence: synced_r, discard_r and nak_r are
       held at 0 while i_retrain is high
-4     Small build, one direction dead under         Low       Reword section 4.6: in the large build a dead link  needed: small-build dead direction under
-      traffic from clock g. The 512th bad flit                is found in 512 clocks, sooner than four replays,   traffic, expecting one retrain from
-      arrives at about g + 2,048, because a flit              and in the small build both rules take about 2,048  either trigger
-      takes four clocks. The NAK timer resends the            clocks, so either can start the retrain of a busy
-      NAK every 512 clocks, so the fourth replay              link
+4     Small build, one direction dead under         Low       Section 4.6 reworded: the large build finds a dead  needed: small-build dead direction under
+      traffic from clock g. The 512th bad flit                link sooner by the bad-flit run, and in the small   traffic, expecting one retrain from
+      arrives at about g + 2,048, because a flit              build either rule can start the retrain of a busy   either trigger
+      takes four clocks. The NAK timer resends the            link
+      NAK every 512 clocks, so the fourth replay
       without progress retrains at about g +
       1,600, before any bad-flit run, and
       BAD_FLIT_RUNS does not rise. Section 4.6

@@ -194,9 +194,10 @@ The reset value of ``bad_flit_threshold`` is 512 flits, which is the reset
 value of the replay and NAK timeouts in flit cycles. Even at a flit error
 rate of 1e-2 a run of 512 independent errors has a probability of 1e-1024,
 so a run means a lane fault. Error bursts of a few hundred flits stay below
-it, and replay recovers from them without a retrain. A dead link is still found within 512 flit cycles (853 ns in the large build,
-3.4 us in the small build), sooner than the four replays of 512 clocks that
-retrain a busy link.
+it, and replay recovers from them without a retrain. A dead link is found within 512 flit cycles (853 ns in the large build,
+3.4 us in the small build). In the large build this is sooner than the four
+replays of 512 clocks that retrain a busy link. In the small build the four
+replays can come first, so either rule can start the retrain of a busy link.
 
 The per-lane PRBS error counters and the failing-lane bits show the result of
 the last PRBS step, in training or in retrain, and do not change while the

@@ -227,6 +227,10 @@ queue has room for every outstanding credit plus this one:
 
 ``o_q_count + (credits + 1) * slots_per_flit <= QUEUE_SLOTS``
 
+``credits`` is the registered count. A flit in the check stage still holds
+its credit in that count, and its slots enter ``o_q_count`` at the same clock
+edge at which its credit leaves, so the test never undercounts the queue.
+
 The grant is registered and is only ever driven in RUN. The check bits of
 CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT have their own flops beside them. With 15 credits of
 4 slots the large queue keeps 52 slots for a whole 32-slot group and a
@@ -262,7 +266,9 @@ undefined data. This slot is pushed as soon as the queue has a free entry,
 and no credit is granted before it is pushed. When no packet is open but the
 queued group is, the group is sealed on its last queued slot.
 ``i_quarantine_clear`` resets the port in the clock it is asserted, and slots
-are queued again only from the next packet start.
+are queued again only from the next packet start. The clear keeps the slot
+queue, which still drains to the packer, and applies ``i_q_take`` in its own
+clock. Only a link down empties the queue.
 
 7.1.6.3 Link down and events
 ----------------------------

@@ -151,8 +151,9 @@ holds the sequence number of the last accepted flit and is 255 after link-up.
 When ``i_link_up`` is low the expected number, the acknowledge and the first
 good flit flag return to their link-up values, and flits still in the CRC
 stages are dropped in the sequence stage. Retrain clears the first good flit
-flag as well, because the far lanes can still send alignment markers when the
-link returns to ACTIVE. A flit ignored in this way is never lost silently,
+flag as well and holds it clear while ``i_retrain`` is high, together with the
+discard state and the pending NAK, because the far lanes can still send
+alignment markers when the link returns to ACTIVE. A flit ignored in this way is never lost silently,
 because the next good flit is then ahead.
 
 The state registers of the receiver are listed below.
