@@ -51,7 +51,8 @@ Unit cell counts                                Only snz_cxs_egress (both builds
                                                 lane, unpacker, packer timing and ingress runs, and every other small-
                                                 build run, are not done, so the layout plan of make pnr is open.
 make pnr, hold and the gate-level check         make pnr has laid out only snz_cxs_egress, which meets every sign-off
-                                                check at both corners. snz_link_mgr was not finished in the time given,
+                                                check at both corners. snz_link_mgr was stopped in detailed routing
+                                                (2,712 violations left) because it could not finish in the time given,
                                                 snz_link_rx and snz_link_tx (planned whole) were not run, and
                                                 snz_cxs_ingress, snz_packer, snz_unpacker and snz_lane have no layout
                                                 size under 40,000 cells and are not in the plan (section 11.9). No

@@ -472,9 +472,9 @@ Unit                   Cells        Layout size       Reason
 ``snz_cxs_egress``     5,534        Large, whole      Under 40,000 cells
 ``snz_link_mgr``       13,562       Large, whole      Under 40,000 cells
 ``snz_link_rx``        43,400       Large, whole      The only parameter is the retry depth, which
-                                                      sets a sequence constant and does not change
-                                                      the flit datapath, so no parameter reduces the
-                                                      unit
+                                                      sets a sequence constant and, as read in the
+                                                      RTL, does not change the flit datapath, so no
+                                                      parameter reduces the unit
 ``snz_link_tx``        44,446 and   Large, whole      The retry depth sets only the depth of the
                        8 macros                       retry buffer macros. The flit datapath is
                                                       fixed at 256 bytes and no parameter reduces it
@@ -512,3 +512,35 @@ tree synthesis or after global routing. Detailed routing took 30 of the 43
 minutes and left 1,328 violations after its first pass and none after its
 last. Utilization is the cell area over the core area after finishing,
 against 40 % at the floorplan.
+
+The link manager layout (``make pnr UNIT=snz_link_mgr``, 13,562 cells, a
+70.1 x 70.1 um die) has no final figures. After global routing the flow
+estimated +64.9 ps of setup and +26.6 ps of hold slack, the worse of the two
+corners, with no violation for its repair to fix, and 42 % utilization. It
+was stopped after 74 minutes in the second pass of detailed routing, because
+routing could not finish in the time given to layout. The router had left
+3,657 violations after its first pass and 2,712 when it was stopped, and
+global routing alone had taken 17 minutes on the loaded machine.
+
+The units below have not been laid out.
+
+=====================  ===============================================================
+Unit                   State
+=====================  ===============================================================
+``snz_link_mgr``       Stopped in detailed routing, as described above
+``snz_link_rx``        In the plan, not run
+``snz_link_tx``        In the plan, not run
+``snz_cxs_ingress``,   Not in the plan (section 11.9.3)
+``snz_packer``,
+``snz_unpacker``,
+``snz_lane``
+=====================  ===============================================================
+
+``make pnr`` without ``UNIT`` has not been run through the whole plan. The
+sign-off check was also run on copies of the egress reports with a hold
+violation, a deleted slack line, an unparsed line, unrouted nets, a DRC
+count that differs from the router log, a missing final report and a worst
+slack that differs from the corners, and it failed on each. The port check
+was run on the egress floorplan with one minimum input delay and one maximum
+output delay removed, and it counted both.
+

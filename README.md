@@ -116,15 +116,16 @@ latest changes (1,784,808 cells, 362,148 um2, timing not finished).
 Section 11 of the datasheet gives every run and its state.
 
 The units are laid out by `make pnr` whole where they have up to 40,000
-cells. The egress (5,534 cells) and the link manager (13,562 cells) are laid
-out whole. The receive and transmit link layers (43,400 and 44,446 cells)
+cells. The egress (5,534 cells) and the link manager (13,562 cells) are
+planned whole. The receive and transmit link layers (43,400 and 44,446 cells)
 are planned whole because no parameter reduces their flit datapath. The
 ingress, packer, unpacker and lane have no size under 40,000 cells yet and
 are not in the plan. Only the egress has been laid out so far, with every
 net routed, no router DRC violation and positive setup and hold slack at
 both corners at 600 MHz (+50.5 ps setup at the slow corner, +23.1 ps hold at
-the fast corner). Section 11.9 of the datasheet gives the plan and the
-results.
+the fast corner). The link manager layout was stopped in detailed routing
+because it could not finish in the time given. Section 11.9 of the datasheet
+gives the plan and the results.
 
 `make formal` proves eight properties of the CXS port credits, the packer
 credits, the ingress queue, the retry window, the receive order and the
