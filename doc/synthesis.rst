@@ -423,14 +423,13 @@ any of the items below.
 11.9.2 Flow settings and constraints
 ------------------------------------
 
-The settings below apply to layout only. Those of section 11.2 apply too.
+The settings below apply to layout only. Those of section 11.2 apply too,
+including the utilization and placement density.
 
 ==========================  ==============================  ==============================================
 Setting                     Value                           Reason
 ==========================  ==============================  ==============================================
 ``SYNTH_HIERARCHICAL``      1                               Same netlist as ``make synth-unit``
-``CORE_UTILIZATION``        40                              Die size from the cell area
-``PLACE_DENSITY``           0.60
 ``HOLD_SLACK_MARGIN``       20 ps                           Repair leaves some hold slack for the change
                                                             from estimated to extracted parasitics
 ``POST_FINAL_REPORT_TCL``   ``syn/pnr_report.tcl``          Slack per corner, port delays and unrouted
@@ -451,8 +450,9 @@ unit receives its clock with about the same insertion delay, so the delay of
 the clock tree must not be charged to one side of the boundary. Measured from
 the clock pin, the first egress layout still failed setup by 43.1 ps at a
 register output (``o_quarantined``) after repair following clock tree
-synthesis, and hold at 556 endpoints, mostly input registers, where repair
-stopped at the flow's buffer limit with 54.7 ps still missing.
+synthesis, and hold at 556 endpoints, the first-stage data registers among
+them, where repair stopped at the flow's buffer limit with 54.7 ps still
+missing.
 Before the clock tree is built the reference pin has no delay, so synthesis
 timing is unchanged. The top level keeps delays measured from its clock pins.
 
