@@ -121,18 +121,11 @@ if {[llength $unit_outputs] > 0} {
 # An acknowledge frees its retry entry in the clock it arrives and that entry
 # can be written in the same clock, which the 128-clock round trip needs, and
 # a NAK blocks the take of its own clock so that the one-port buffer can read.
-#
-# NAK sent from link_tx into link_rx. It is one gate from registers on the
-# flit tick, the link state and the pending NAK. A registered copy would show
-# the NAK still pending in the next clock, which in the large build sends it
-# twice and restarts the far replay.
 set unit_exceptions {
   snz_cxs_egress  o_str_pop         out  750
   snz_unpacker    i_str_pop         in   750
   snz_link_tx     o_pay_ready       out  667
   snz_packer      i_pay_ready       in   667
-  snz_link_tx     o_local_nak_sent  out  417
-  snz_link_rx     i_local_nak_sent  in   417
 }
 
 proc snz_ports_named {ports name} {

@@ -55,14 +55,21 @@ A data flit carries the next sequence number, which starts at 0 when the link
 comes up and counts modulo 256. An idle flit carries the same number without
 consuming it. Every header receives ``i_local_ack``, ``i_local_nak`` and
 ``i_local_freed`` as they are in the tick clock. ``o_local_nak_sent`` is
-asserted in the tick clock of a flit that carries the NAK, so that the
-receive side can clear its request before the next flit is built.
+registered and is asserted in the clock after the tick of a flit that carries
+the NAK. The receive side still shows the NAK in that clock, so the header
+built in it leaves the NAK out, and the receive side clears its request at the
+end of it. The receive side cannot request a new NAK while one is pending, so
+the NAK that is left out is always the one already sent. In the small build
+no flit is built in that clock.
 
-``o_pay_ready`` and ``o_local_nak_sent`` are the two outputs that do not leave
-from a register. A registered ready would delay by one clock both the reuse of
-a retry entry freed by an acknowledge and the block of a take by a starting
-replay, and a registered NAK-sent flag would leave the NAK pending for one more
-flit. Their budgets are given in section 11.3.2. Every other output, the flit
+``o_pay_ready`` is the only output that does not leave from a register. A
+registered ready would delay by one clock both the reuse of a retry entry
+freed by an acknowledge and the block of a take by a starting replay. The far
+acknowledge is therefore placed in the window by compares against the
+registered window bounds, without a subtraction, and the room check uses the
+window count of the previous clock, because an acknowledge that frees an entry
+always leaves room. The replay timer compare is registered. The budget of
+``o_pay_ready`` is given in section 11.3.2. Every other output, the flit
 included, comes from a register.
 
 The retry window is counted as the number of data flits sent but not yet
@@ -112,6 +119,8 @@ Register           Width  Link-up      Content
 ``replay_seq_r``   8      0            Sequence number of the next replay flit
 ``progress_r``     1      1            Acknowledge progress since the last replay start
 ``timer_r``        16     0            Clocks without progress while flits are outstanding
+``timer_due_r``    1      0            ``timer_r`` has reached ``i_replay_timeout``
+``nak_sent_r``     1      0            The last header built carried the NAK (``o_local_nak_sent``)
 ``retrain_r``      1      0            ``i_retrain`` one clock earlier
 =================  =====  ===========  ==================================================
 
@@ -229,7 +238,8 @@ Entering RETRAIN                       Cleared
 
 The receive side keeps ``discard_r``, ``nak_r`` and ``nak_timer_r`` in the
 sequence stage. ``o_local_nak`` is ``nak_r``, and ``i_local_nak_sent`` clears
-it in the tick clock of the flit that carries it. The NAK timer counts only
+it in the clock after the tick of the flit that carries it. A NAK requested in
+that clock is kept. The NAK timer counts only
 while the receiver is in discard state with no NAK pending, and it fires when
 it reaches ``i_nak_timeout``.
 
@@ -280,7 +290,15 @@ Assertion                                Rule
 ``snz_link_tx_ready_a``                  ``o_pay_ready`` only in a tick while the link is up
 ``snz_link_tx_pay_hold_a``               The packer holds an offered payload until it is taken
 ``snz_link_tx_pay_count_a``              A taken payload has 1 to 14 slots
-``snz_link_tx_nak_sent_a``               ``o_local_nak_sent`` only in a tick with a pending NAK
+``snz_link_tx_nak_sent_a``               ``o_local_nak_sent`` only in the clock after a tick with a pending NAK
+``snz_link_tx_nak_sent_due_a``           A tick with a pending NAK not just sent gives ``o_local_nak_sent``
+``snz_link_tx_nak_masked_a``             The header built with ``o_local_nak_sent`` carries no NAK
+``snz_link_tx_nak_once_a``               ``o_local_nak_sent`` is never asserted in two clocks in a row
+``snz_link_tx_ack_taken_a``              The acknowledge compares agree with the window count
+``snz_link_tx_ack_advance_a``            An acknowledge frees entries exactly when it lies past the last one
+``snz_link_tx_nak_replay_a``             A NAK replays exactly when its acknowledge leaves flits outstanding
+``snz_link_tx_room_a``                   The room check agrees with the window count after the acknowledge
+``snz_link_tx_timer_due_a``              The registered expiry agrees with the timer and the timeout
 ``snz_link_tx_one_port_a``               No new flit is written while a replay is armed
 ``snz_link_tx_replay_row_a``             During a replay the read data holds the row of the next replay flit
 ``snz_link_tx_replay_range_a``           The next replay flit lies within RETRY_DEPTH of the next new one
@@ -304,7 +322,8 @@ Assertion                                Rule
 ``snz_link_rx_ahead_range_a``            A data flit taken as ahead is 1 to RETRY_DEPTH - 1 ahead
 ``snz_link_rx_nak_in_discard_a``         A NAK is requested only in discard state
 ``snz_link_rx_nak_held_a``               A NAK is held until it is sent or withdrawn
-``snz_link_rx_nak_once_a``               A sent NAK is withdrawn in the next clock
+``snz_link_rx_nak_once_a``               A pending NAK is withdrawn in the clock after its sent flag
+``snz_link_rx_nak_not_renewed_a``        No new NAK is requested while one is pending
 ``snz_link_rx_nak_first_error_a``        Entering discard state requests a NAK
 ``snz_link_rx_discard_end_a``            The expected flit ends discard state and withdraws the NAK
 ``snz_link_rx_retrain_clear_a``          Retrain clears discard state, NAK and timer and keeps the expected number

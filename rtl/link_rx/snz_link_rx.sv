@@ -247,6 +247,8 @@ module snz_link_rx
   assign nak_timer_armed = discard_r && !nak_r && i_link_up && !i_retrain;
   assign nak_timer_fire  = nak_timer_armed && !discard_end && (nak_timer_r >= i_nak_timeout);
 
+  // The sent flag is registered in link_tx and arrives in the clock after the
+  // header that carried the NAK. A NAK requested in that clock wins over it.
   always_comb begin
     discard_nxt = discard_r;
     nak_nxt     = nak_r;
@@ -333,7 +335,7 @@ module snz_link_rx
     event_nxt.crc_error = crc_error;
     event_nxt.seq_error = ahead && !discard_r;
     event_nxt.duplicate = duplicate;
-    event_nxt.nak_sent  = i_local_nak_sent && nak_r;
+    event_nxt.nak_sent  = i_local_nak_sent;
     event_nxt.fatal     = fatal;
   end
 
@@ -426,7 +428,11 @@ module snz_link_rx
 
   snz_link_rx_nak_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_local_nak_sent |=> !o_local_nak);
+    i_local_nak_sent && o_local_nak |=> !o_local_nak);
+
+  snz_link_rx_nak_not_renewed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_local_nak |-> !discard_enter && !nak_timer_fire);
 
   snz_link_rx_nak_first_error_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

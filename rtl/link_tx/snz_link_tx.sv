@@ -65,11 +65,20 @@ module snz_link_tx
   logic [SEQ_W-1:0]          outstanding_nxt;
 
   // Far acknowledge
+  logic                      window_wraps;
+  logic                      ack_past_acked;
+  logic                      ack_from_acked;
+  logic                      ack_before_last;
+  logic                      ack_to_last;
+  logic                      ack_in_window;
+  logic                      ack_frees;
+  logic                      ack_leaves_outstanding;
   logic [SEQ_W-1:0]          far_outstanding;
   logic                      far_ack_taken;
   logic                      far_ack_advance;
   logic [SEQ_W-1:0]          outstanding_now;
   logic [SEQ_W-1:0]          oldest_now;
+  logic                      room_before_ack;
   logic                      window_room;
 
   // Replay control
@@ -91,12 +100,16 @@ module snz_link_tx
   logic [TIMER_W-1:0]        timer_r;
   logic [TIMER_W-1:0]        timer_nxt;
   logic                      timer_armed;
+  logic                      timer_due_r;
+  logic                      timer_due_nxt;
   logic                      timer_fire;
 
   // Flit selection
   logic                      send;
   logic                      send_replay;
   logic                      take;
+  logic                      hdr_nak;
+  logic                      nak_sent_r;
   flit_hdr_t                 hdr_nxt;
   logic [PAYLOAD_SLOTS-1:0][SLOT_W-1:0] slots_nxt;
   logic [FLIT_W-1:0]         flit_nxt;
@@ -131,12 +144,33 @@ module snz_link_tx
   // An acknowledge counts only if it lies between the last one and the last
   // sequence number sent. It frees its entries in the clock it arrives, so the
   // same clock can reuse them.
+  //
+  // o_pay_ready has a tight output budget, so the acknowledge is placed in the
+  // window by compares against the registered bounds alone, with no subtract.
+  // An acknowledge that frees an entry always leaves room, so the room check
+  // needs only the count of the previous clock.
+  assign window_wraps    = last_seq_r < far_ack_r;
+  assign ack_past_acked  = i_far.ack > far_ack_r;
+  assign ack_from_acked  = i_far.ack >= far_ack_r;
+  assign ack_before_last = i_far.ack < last_seq_r;
+  assign ack_to_last     = i_far.ack <= last_seq_r;
+
+  // Acknowledge within [far_ack_r, last_seq_r], (far_ack_r, last_seq_r] and
+  // [far_ack_r, last_seq_r), modulo 256
+  assign ack_in_window = window_wraps ? (ack_from_acked || ack_to_last)
+                                      : (ack_from_acked && ack_to_last);
+  assign ack_frees     = window_wraps ? (ack_past_acked || ack_to_last)
+                                      : (ack_past_acked && ack_to_last);
+  assign ack_leaves_outstanding = window_wraps ? (ack_from_acked || ack_before_last)
+                                               : (ack_from_acked && ack_before_last);
+
   assign far_outstanding = last_seq_r - i_far.ack;
-  assign far_ack_taken   = i_link_up && i_far_valid && (far_outstanding <= outstanding_r);
-  assign far_ack_advance = far_ack_taken && (far_outstanding != outstanding_r);
+  assign far_ack_taken   = i_link_up && i_far_valid && ack_in_window;
+  assign far_ack_advance = i_link_up && i_far_valid && ack_frees;
   assign outstanding_now = far_ack_taken ? far_outstanding : outstanding_r;
   assign oldest_now      = (far_ack_taken ? i_far.ack : far_ack_r) + 1'b1;
-  assign window_room     = (SEQ_W + 1)'(outstanding_now) < (SEQ_W + 1)'(RETRY_DEPTH);
+  assign room_before_ack = (SEQ_W + 1)'(outstanding_r) < (SEQ_W + 1)'(RETRY_DEPTH);
+  assign window_room     = room_before_ack || far_ack_advance;
 
   // ---------------------------------------------------------------------------
   // Replay start
@@ -144,10 +178,10 @@ module snz_link_tx
   // The acknowledge of a flit is applied before its NAK, so a NAK replays from
   // its own acknowledge + 1. A NAK that leaves nothing outstanding is ignored.
   assign far_nak      = i_link_up && i_far_valid && i_far.nak;
-  assign nak_replay   = far_nak && far_ack_taken && (far_outstanding != '0) && !i_retrain;
+  assign nak_replay   = far_nak && ack_leaves_outstanding && !i_retrain;
 
   assign timer_armed  = i_link_up && !i_retrain && (outstanding_r != '0);
-  assign timer_fire   = timer_armed && !far_ack_advance && (timer_r >= i_replay_timeout);
+  assign timer_fire   = timer_armed && !far_ack_advance && timer_due_r;
 
   assign replay_start = nak_replay || timer_fire;
 
@@ -170,7 +204,7 @@ module snz_link_tx
     hdr_nxt            = '0;
     hdr_nxt.seq        = next_seq_r;
     hdr_nxt.ack        = i_local_ack;
-    hdr_nxt.nak        = i_local_nak;
+    hdr_nxt.nak        = hdr_nak;
     hdr_nxt.freed      = i_local_freed;
     slots_nxt          = '0;
     if (send_replay) begin
@@ -186,7 +220,24 @@ module snz_link_tx
     flit_nxt = flit_build(hdr_nxt, slots_nxt, '0);
   end
 
-  assign o_local_nak_sent = send && i_local_nak;
+  // ---------------------------------------------------------------------------
+  // NAK sent
+  // ---------------------------------------------------------------------------
+  // The sent flag leaves from a register, so link_rx still shows the NAK in
+  // the clock after the header that carried it. That clock's header leaves
+  // the NAK out. link_rx cannot request a new NAK while one is pending, so the
+  // NAK that is left out is always the one already sent.
+  assign hdr_nak = i_local_nak && !nak_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nak_sent_r <= 1'b0;
+    end else begin
+      nak_sent_r <= send && hdr_nak;
+    end
+  end
+
+  assign o_local_nak_sent = nak_sent_r;
 
   // ---------------------------------------------------------------------------
   // Sequence state
@@ -287,6 +338,9 @@ module snz_link_tx
   // ---------------------------------------------------------------------------
   // Replay timer
   // ---------------------------------------------------------------------------
+  // The expiry compare is made on the next count and registered, which keeps
+  // it off the path to o_pay_ready. A new i_replay_timeout applies one clock
+  // later.
   always_comb begin
     timer_nxt = timer_r;
     if (!timer_armed || far_ack_advance || replay_start) begin
@@ -296,11 +350,15 @@ module snz_link_tx
     end
   end
 
+  assign timer_due_nxt = timer_nxt >= i_replay_timeout;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timer_r <= '0;
+      timer_r     <= '0;
+      timer_due_r <= 1'b0;
     end else begin
-      timer_r <= timer_nxt;
+      timer_r     <= timer_nxt;
+      timer_due_r <= timer_due_nxt;
     end
   end
 
@@ -524,7 +582,7 @@ module snz_link_tx
   snz_link_tx_header_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_flit_valid |-> out_hdr.ack == $past(i_local_ack, 4)
-                  && out_hdr.nak == $past(i_local_nak, 4)
+                  && out_hdr.nak == $past(i_local_nak && !o_local_nak_sent, 4)
                   && out_hdr.freed == $past(i_local_freed, 4)
                   && out_hdr.reserved == '0);
 
@@ -542,9 +600,43 @@ module snz_link_tx
     i_pay_valid && o_pay_ready
       |-> (i_pay.slot_count != '0) && (i_pay.slot_count <= SLOT_CNT_W'(PAYLOAD_SLOTS)));
 
+  // NAK sent
   snz_link_tx_nak_sent_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_local_nak_sent |-> i_tick && i_local_nak);
+    o_local_nak_sent |-> $past(send && i_local_nak));
+
+  snz_link_tx_nak_sent_due_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send && i_local_nak && !o_local_nak_sent |=> o_local_nak_sent);
+
+  snz_link_tx_nak_masked_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_local_nak_sent |-> !hdr_nxt.nak);
+
+  snz_link_tx_nak_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_local_nak_sent |=> !o_local_nak_sent);
+
+  // Compare form of the acknowledge against the count form
+  snz_link_tx_ack_taken_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    far_ack_taken == (i_link_up && i_far_valid && (far_outstanding <= outstanding_r)));
+
+  snz_link_tx_ack_advance_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    far_ack_advance == (far_ack_taken && (far_outstanding != outstanding_r)));
+
+  snz_link_tx_nak_replay_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nak_replay == (far_nak && far_ack_taken && (far_outstanding != '0) && !i_retrain));
+
+  snz_link_tx_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_room == ((SEQ_W + 1)'(outstanding_now) < (SEQ_W + 1)'(RETRY_DEPTH)));
+
+  snz_link_tx_timer_due_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> timer_due_r == (timer_r >= $past(i_replay_timeout)));
 
   // Retry buffer port
   snz_link_tx_one_port_a :
