@@ -237,11 +237,14 @@ Entering RETRAIN                       Cleared
 =====================================  ===============================
 
 The receive side keeps ``discard_r``, ``nak_r`` and ``nak_timer_r`` in the
-sequence stage. ``o_local_nak`` is ``nak_r``, and ``i_local_nak_sent`` clears
-it in the clock after the tick of the flit that carries it. A NAK requested in
-that clock is kept. The NAK timer counts only
-while the receiver is in discard state with no NAK pending, and it fires when
-it reaches ``i_nak_timeout``.
+sequence stage, and ``o_local_nak`` is ``nak_r``. ``i_local_nak_sent`` is
+asserted for exactly one clock, the clock after a tick whose header carried the
+NAK, and clears ``nak_r`` at the end of that clock. A NAK requested in that
+same clock stays pending and goes out in the next header. This can happen only
+when discard state ended in the clock in which the header of the earlier NAK
+was built. The NAK timer counts only while the receiver is in discard state with no
+NAK pending, so it starts in the clock after the clear, and it fires when it
+reaches ``i_nak_timeout``.
 
 7.3.5 Events
 ============

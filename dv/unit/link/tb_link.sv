@@ -833,6 +833,53 @@ module tb_link;
     check(mon_errors == 0, "scoreboard");
   endtask
 
+  // A NAK withdrawn by the expected flit in the clock its header is built, and
+  // a bad flit in the next clock, in which the registered sent flag of the
+  // first NAK reaches the receiver. The new NAK must stay pending and go out,
+  // and every NAK counted must be on the wire. In the large build both NAKs
+  // go out, in the small build the first one only if a tick meets it.
+  task automatic test_nak_at_sent_flag();
+    payload_t idle;
+    start_test("NAK requested in the clock of the sent flag");
+    nak_timeout  = 16'hffff;
+    idle         = '0;
+    direct[1]    = 1'b1;
+    gen_limit[0] = 2;
+    gen_count[0] = 2;
+    drive_flit(spec_flit(idle, 8'd0, 8'd255, 1'b0));
+    clocks(10);
+
+    // Bad idle flit, expected data flit 0 and bad data flit 1 on consecutive clocks
+    @(negedge clk);
+    direct_valid[1] = 1'b1;
+    direct_flit[1]  = spec_flit(idle, 8'd0, 8'd255, 1'b1);
+    @(negedge clk);
+    direct_flit[1]  = spec_flit(payload_of(0, 0), 8'd0, 8'd255, 1'b0);
+    @(negedge clk);
+    direct_flit[1]  = spec_flit(payload_of(0, 1), 8'd1, 8'd255, 1'b1);
+    @(negedge clk);
+    direct_valid[1] = 1'b0;
+    clocks(8 * BEATS + 20);
+    check(crc_err[1] == 2 && seq_err[1] == 0, $sformatf("two bad flits counted (%0d)", crc_err[1]));
+    check(delivered[0] == 1, "expected flit accepted between the bad flits");
+    check(naks_sent[1] == nak_bits[1], $sformatf("NAKs counted %0d, on the wire %0d", naks_sent[1],
+          nak_bits[1]));
+    if (BEATS == 1) begin
+      check(naks_sent[1] == 2, $sformatf("both NAKs sent (%0d)", naks_sent[1]));
+    end else begin
+      check(naks_sent[1] >= 1, $sformatf("the new NAK sent (%0d)", naks_sent[1]));
+    end
+    check(!local_nak[1], "no NAK left pending after the sent flag");
+
+    // The expected flit ends the second episode
+    drive_flit(spec_flit(payload_of(0, 1), 8'd1, 8'd255, 1'b0));
+    clocks(8 * BEATS + 20);
+    check(delivered[0] == 2, "flit 1 accepted");
+    check(naks_sent[1] == nak_bits[1], "no further NAK");
+    check(!g_side[1].u_rx.discard_r, "discard state ended");
+    check(mon_errors == 0, "scoreboard");
+  endtask
+
   // Reverse direction blacked out for longer than the replay timeout while
   // data flits are outstanding. Only the replay timer can recover, and the
   // far receiver must drop the replayed flits silently.
@@ -1128,6 +1175,7 @@ module tb_link;
     test_random("errors and drops 1e-2", 5000, 5000, 5000);
     test_idle_window_ahead();
     test_duplicates_direct();
+    test_nak_at_sent_flag();
     test_timeout_replay();
     test_lost_last_flit();
     test_replay_consecutive();
