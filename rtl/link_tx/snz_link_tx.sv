@@ -51,6 +51,17 @@ module snz_link_tx
   localparam logic [SEQ_W-1:0] SEQ_FIRST = '0;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
 
+  // Covered flit bits of the slot count, slot map and slots
+  function automatic logic [CRC_COVER_W-1:0] payload_cover();
+    flit_hdr_t hdr;
+    hdr            = '0;
+    hdr.slot_count = '1;
+    hdr.slot_map   = '1;
+    return flit_crc_cover(flit_build(hdr, '1, '0));
+  endfunction
+
+  localparam logic [CRC_COVER_W-1:0] PAYLOAD_COVER = payload_cover();
+
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -65,7 +76,8 @@ module snz_link_tx
   logic [SEQ_W-1:0]          outstanding_nxt;
 
   // Far acknowledge
-  logic                      window_wraps;
+  logic                      window_wraps_r;
+  logic                      window_wraps_nxt;
   logic                      ack_past_acked;
   logic                      ack_from_acked;
   logic                      ack_before_last;
@@ -78,8 +90,6 @@ module snz_link_tx
   logic                      far_ack_advance;
   logic [SEQ_W-1:0]          outstanding_now;
   logic [SEQ_W-1:0]          oldest_now;
-  logic                      room_before_ack;
-  logic                      window_room;
 
   // Replay control
   logic                      replaying_r;
@@ -107,6 +117,8 @@ module snz_link_tx
   // Flit selection
   logic                      send;
   logic                      send_replay;
+  logic                      ready_no_ack_r;
+  logic                      ready_no_ack_nxt;
   logic                      take;
   logic                      hdr_nak;
   logic                      nak_sent_r;
@@ -116,7 +128,9 @@ module snz_link_tx
 
   // Header stage
   logic                      hdr_valid_r;
+  logic                      hdr_data_r;
   logic [CRC_COVER_W-1:0]    hdr_flit_r;
+  logic [CRC_COVER_W-1:0]    hdr_cover;
 
   // CRC stages
   logic                      crc_valid;
@@ -147,9 +161,6 @@ module snz_link_tx
   //
   // o_pay_ready has a tight output budget, so the acknowledge is placed in the
   // window by compares against the registered bounds alone, with no subtract.
-  // An acknowledge that frees an entry always leaves room, so the room check
-  // needs only the count of the previous clock.
-  assign window_wraps    = last_seq_r < far_ack_r;
   assign ack_past_acked  = i_far.ack > far_ack_r;
   assign ack_from_acked  = i_far.ack >= far_ack_r;
   assign ack_before_last = i_far.ack < last_seq_r;
@@ -157,20 +168,18 @@ module snz_link_tx
 
   // Acknowledge within [far_ack_r, last_seq_r], (far_ack_r, last_seq_r] and
   // [far_ack_r, last_seq_r), modulo 256
-  assign ack_in_window = window_wraps ? (ack_from_acked || ack_to_last)
-                                      : (ack_from_acked && ack_to_last);
-  assign ack_frees     = window_wraps ? (ack_past_acked || ack_to_last)
-                                      : (ack_past_acked && ack_to_last);
-  assign ack_leaves_outstanding = window_wraps ? (ack_from_acked || ack_before_last)
-                                               : (ack_from_acked && ack_before_last);
+  assign ack_in_window = window_wraps_r ? (ack_from_acked || ack_to_last)
+                                        : (ack_from_acked && ack_to_last);
+  assign ack_frees     = window_wraps_r ? (ack_past_acked || ack_to_last)
+                                        : (ack_past_acked && ack_to_last);
+  assign ack_leaves_outstanding = window_wraps_r ? (ack_from_acked || ack_before_last)
+                                                 : (ack_from_acked && ack_before_last);
 
   assign far_outstanding = last_seq_r - i_far.ack;
   assign far_ack_taken   = i_link_up && i_far_valid && ack_in_window;
   assign far_ack_advance = i_link_up && i_far_valid && ack_frees;
   assign outstanding_now = far_ack_taken ? far_outstanding : outstanding_r;
   assign oldest_now      = (far_ack_taken ? i_far.ack : far_ack_r) + 1'b1;
-  assign room_before_ack = (SEQ_W + 1)'(outstanding_r) < (SEQ_W + 1)'(RETRY_DEPTH);
-  assign window_room     = room_before_ack || far_ack_advance;
 
   // ---------------------------------------------------------------------------
   // Replay start
@@ -195,27 +204,35 @@ module snz_link_tx
   // No new flit is taken in a clock that starts a replay, because that clock
   // must read the first replay row from the one-port buffer. The tick of that
   // clock still sends the flit chosen before the NAK or expiry.
+  //
+  // Without an acknowledge the ready is known a clock ahead and registered,
+  // which covers the window count, the replay state and the replay timer.
+  // An acknowledge that frees entries always leaves room and stops the timer,
+  // so in the clock itself only one window compare and the NAK remain. Every
+  // NAK blocks the take, also one that starts no replay, which keeps its
+  // window compare off o_pay_ready and costs one flit cycle per such NAK.
   assign send        = i_tick && i_link_up && !i_retrain;
   assign send_replay = send && replaying_r;
-  assign o_pay_ready = send && window_room && !replaying_r && !replay_start;
+  assign o_pay_ready = send && !far_nak && (ready_no_ack_r || (far_ack_advance && !replaying_r));
   assign take        = o_pay_ready && i_pay_valid;
 
+  // The offered payload is loaded whether or not it is taken. An idle flit
+  // has its payload cleared in the header stage, so the take does not drive
+  // the whole flit width in the clock of o_pay_ready.
   always_comb begin
     hdr_nxt            = '0;
     hdr_nxt.seq        = next_seq_r;
     hdr_nxt.ack        = i_local_ack;
     hdr_nxt.nak        = hdr_nak;
     hdr_nxt.freed      = i_local_freed;
-    slots_nxt          = '0;
-    if (send_replay) begin
+    hdr_nxt.slot_count = i_pay.slot_count;
+    hdr_nxt.slot_map   = i_pay.slot_map;
+    slots_nxt          = i_pay.slots;
+    if (replaying_r) begin
       hdr_nxt.seq        = replay_seq_r;
       hdr_nxt.slot_count = retry_rdata.slot_count;
       hdr_nxt.slot_map   = retry_rdata.slot_map;
       slots_nxt          = retry_rdata.slots;
-    end else if (take) begin
-      hdr_nxt.slot_count = i_pay.slot_count;
-      hdr_nxt.slot_map   = i_pay.slot_map;
-      slots_nxt          = i_pay.slots;
     end
     flit_nxt = flit_build(hdr_nxt, slots_nxt, '0);
   end
@@ -266,17 +283,21 @@ module snz_link_tx
     end
   end
 
+  assign window_wraps_nxt = last_seq_nxt < far_ack_nxt;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_seq_r    <= SEQ_FIRST;
-      last_seq_r    <= SEQ_LAST;
-      far_ack_r     <= SEQ_LAST;
-      outstanding_r <= '0;
+      next_seq_r     <= SEQ_FIRST;
+      last_seq_r     <= SEQ_LAST;
+      far_ack_r      <= SEQ_LAST;
+      outstanding_r  <= '0;
+      window_wraps_r <= 1'b0;
     end else begin
-      next_seq_r    <= next_seq_nxt;
-      last_seq_r    <= last_seq_nxt;
-      far_ack_r     <= far_ack_nxt;
-      outstanding_r <= outstanding_nxt;
+      next_seq_r     <= next_seq_nxt;
+      last_seq_r     <= last_seq_nxt;
+      far_ack_r      <= far_ack_nxt;
+      outstanding_r  <= outstanding_nxt;
+      window_wraps_r <= window_wraps_nxt;
     end
   end
 
@@ -363,13 +384,30 @@ module snz_link_tx
   end
 
   // ---------------------------------------------------------------------------
+  // Ready without an acknowledge
+  // ---------------------------------------------------------------------------
+  assign ready_no_ack_nxt = !replaying_nxt
+                         && ((SEQ_W + 1)'(outstanding_nxt) < (SEQ_W + 1)'(RETRY_DEPTH))
+                         && !((outstanding_nxt != '0) && timer_due_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_no_ack_r <= 1'b1;
+    end else begin
+      ready_no_ack_r <= ready_no_ack_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Header stage
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hdr_valid_r <= 1'b0;
+      hdr_data_r  <= 1'b0;
     end else begin
       hdr_valid_r <= send;
+      hdr_data_r  <= send_replay || take;
     end
   end
 
@@ -378,6 +416,9 @@ module snz_link_tx
       hdr_flit_r <= flit_crc_cover(flit_nxt);
     end
   end
+
+  // Idle flit payload cleared
+  assign hdr_cover = hdr_data_r ? hdr_flit_r : (hdr_flit_r & ~PAYLOAD_COVER);
 
   // ---------------------------------------------------------------------------
   // Retry buffer
@@ -410,7 +451,7 @@ module snz_link_tx
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (hdr_valid_r),
-      .i_data  (hdr_flit_r),
+      .i_data  (hdr_cover),
       .o_valid (crc_valid),
       .o_crc   (crc)
   );
@@ -431,7 +472,7 @@ module snz_link_tx
 
   always_ff @(posedge i_clk) begin
     if (hdr_valid_r) begin
-      pipe2_flit_r <= hdr_flit_r;
+      pipe2_flit_r <= hdr_cover;
     end
     if (pipe2_valid_r) begin
       pipe3_flit_r <= pipe2_flit_r;
@@ -630,9 +671,19 @@ module snz_link_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     nak_replay == (far_nak && far_ack_taken && (far_outstanding != '0) && !i_retrain));
 
-  snz_link_tx_room_a :
+  snz_link_tx_wraps_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    window_room == ((SEQ_W + 1)'(outstanding_now) < (SEQ_W + 1)'(RETRY_DEPTH)));
+    window_wraps_r == (last_seq_r < far_ack_r));
+
+  snz_link_tx_ready_no_ack_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_no_ack_r == (!replaying_r && ((SEQ_W + 1)'(outstanding_r) < (SEQ_W + 1)'(RETRY_DEPTH))
+                       && !((outstanding_r != '0) && timer_due_r)));
+
+  snz_link_tx_ready_form_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pay_ready == (send && !replaying_r && !replay_start && !far_nak
+                    && ((SEQ_W + 1)'(outstanding_now) < (SEQ_W + 1)'(RETRY_DEPTH))));
 
   snz_link_tx_timer_due_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -655,6 +706,11 @@ module snz_link_tx
   snz_link_tx_no_take_in_replay_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     replaying_r || replay_start |-> !o_pay_ready);
+
+  snz_link_tx_idle_payload_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+    o_flit_valid && !out_new && !out_replay
+      |-> (flit_crc_cover(o_flit) & PAYLOAD_COVER) == '0);
 
   snz_link_tx_replay_not_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
