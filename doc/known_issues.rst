@@ -32,11 +32,6 @@ Item                                            Reason
                                                 synthesized 204,493 cells, but its timing run had not finished when the
                                                 results were written, and snz_cxs_ingress has not been synthesized since
                                                 the change. The packer grew from 120,289 cells.
-600 MHz: link_tx exception paths                Both listed boundary exceptions of snz_link_tx miss their budgets in make
-                                                synth-unit UNIT=snz_link_tx: i_retrain to o_local_nak_sent by 133.1 ps
-                                                (budget 417 ps) and i_far to o_pay_ready by 115.0 ps (budget 667 ps).
-                                                Every other endpoint of the unit meets the clock. Two restructurings are
-                                                named in section 11 and not yet made.
 Full-size synthesis                             make synth of the large build has no timing result. A hierarchical run
                                                 (SYNTH_HIERARCHICAL=1) of the RTL as it stood before the take-loop,
                                                 boundary and link health changes finished synthesis in 4 h 22 min on a

@@ -113,7 +113,8 @@ The transmitter applies the acknowledge of a flit before its NAK. A NAK
 starts a replay from its own acknowledge + 1, and a NAK that arrives during a
 replay restarts the replay from that point. A NAK whose acknowledge + 1
 equals the next new sequence number has nothing to replay. It starts no
-replay, stops none and is not counted. The replay timer counts the clocks
+replay, stops none and is not counted. No new data flit is taken in the flit
+cycle in which any NAK arrives. The replay timer counts the clocks
 since the last acknowledge progress while data flits are outstanding. When it
 reaches ``replay_timeout`` it starts a replay from the oldest unacknowledged
 flit. Every replay start also restarts the timer.

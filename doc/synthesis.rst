@@ -161,11 +161,10 @@ Output                  Units                    Valid   Reason
                                                          skid entry. A retry entry freed by an acknowledge is reused in
                                                          the clock the acknowledge arrives, which the 128-clock round
                                                          trip needs, and a starting replay blocks the take of its own
-                                                         clock so that the one-port retry buffer can read.
-``o_local_nak_sent``    link_tx to link_rx       417 ps  One gate from the registers of the flit tick, the link state and
-                                                         the pending NAK. A registered copy would leave the NAK pending
-                                                         for one more clock, so the large build would send it twice and
-                                                         restart the far replay.
+                                                         clock so that the one-port retry buffer can read. The terms
+                                                         that need no acknowledge are registered, so only compares of
+                                                         the acknowledge against the registered window bounds and a
+                                                         few gates lie behind it.
 ======================  =======================  ======  ================================================================
 
 The top level keeps only the chip boundary budgets, and its unit boundaries are
@@ -203,8 +202,10 @@ Unit               Output                                         State
                    ``o_cxsdeacthintchk``
 ``packer``         ``o_q_take``                                   Registered. The packer selects past the take in
                                                                   flight (packer chapter).
-``link_tx``        ``o_pay_ready``, ``o_local_nak_sent``          Listed exceptions (section 11.3.2).
-``link_rx``        None
+``link_tx``        ``o_pay_ready``                                Listed exception (section 11.3.2).
+                                                                  ``o_local_nak_sent`` is registered.
+``link_rx``        None                                           The pending NAK is cleared by the registered
+                                                                  ``i_local_nak_sent``.
 ``unpacker``       None                                           ``o_str_slots``, ``o_str_count`` and
                                                                   ``o_str_group_ready`` are registered from the
                                                                   next head state.
@@ -219,7 +220,10 @@ Unit               Output                                         State
 =================  =============================================  ================================================
 
 Each of these outputs keeps its former timing, because it is computed from
-the next state and registered, so no latency changed.
+the next state and registered, so no latency changed. The NAK-sent flag of
+link_tx is the exception. It follows the header that carried the NAK by one
+clock, and the header built in that clock leaves the NAK out, so the NAK is
+still sent once and a NAK requested in that clock is kept (section 7.3.4).
 
 11.5 Results
 ============
@@ -246,7 +250,9 @@ Module              Build  Target                                      Worst    
 ``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616    436.3       0    93
                            with the small parameters
 ``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``          124.2       0.0  13,562   2,082   1862.2       0   945
-``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
+``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``            41.6       0.0  50,020   8,472  30196.8       8   357
+``snz_link_tx``     Small  ``make synth-unit UNIT=snz_link_tx``            44.7       0.0  50,048   8,472  20304.5       8   306
+                           ``UNIT_PARAMS="RETRY_DEPTH 32"``
 ``snz_link_rx``     Large  ``make synth-unit UNIT=snz_link_rx``           147.9       0.0  43,400   8,531   7295.2       0   387
 ==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
 
@@ -255,14 +261,24 @@ worst path runs from the link enable register to the configuration output
 (124.2 ps), register to register it has 797.1 ps and input to register
 734.0 ps.
 
-The transmit link layer fails on its two listed exceptions: ``o_local_nak_sent``
-from ``i_retrain`` at -133.1 ps against its 417 ps budget, and ``o_pay_ready``
-from ``i_far`` at -115.0 ps against its 667 ps budget. Every other endpoint
-meets the clock, with 351.3 ps register to register (sequence state to the
-retry buffer address) and 150.7 ps on the registered flit outputs. Its run
-read an idle-flit change that was withdrawn afterwards, which touches only the
-payload of idle flits and none of these paths. The eight macros are the retry
-buffer.
+The transmit link layer meets the clock in both builds. ``o_local_nak_sent``
+leaves from a register with 150.6 ps of slack against the 250 ps unit budget.
+The worst path of each build is the listed exception from ``i_far`` through
+the compares of the acknowledge to ``o_pay_ready``, with 41.6 ps (large) and
+44.7 ps (small) of slack against its 667 ps budget. Register to register the
+large build has 711.8 ps (far acknowledge to the retry buffer address) and
+input to register 562.8 ps, and the small build 663.3 ps and 495.3 ps. The
+eight macros are the retry buffer (``fakeram7_256x256`` in the large build,
+``fakeram7_64x256`` in the small build).
+
+Synthesis is given the clock period but not the unit port budgets, so it maps
+the ready logic for area, and its depth changed between forms of the RTL.
+Three other forms were synthesized in the large build and not kept. Compares
+alone, with the exact NAK rule, gave 56.5 ps in the large build but -15.9 ps
+in the small build. With the registered ready terms added the large build gave
+11.6 ps, and with the idle payload also cleared in the header stage -9.8 ps.
+The form kept blocks the take on every NAK, which removes two compares from the
+path (link layer chapter).
 
 Both egress runs meet the clock with no failing endpoint. The worst large path
 is the listed exception from ``i_str_count`` through the run selection to
@@ -280,7 +296,7 @@ Module                 State
 =====================  ===========================================================================
 ``snz_unpacker``       Large: two attempts, neither finished (section 11.6). Small: not run.
 ``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
-``snz_link_tx``        Large in the table above. Small: not run.
+``snz_link_tx``        Both builds in the table above.
 ``snz_link_rx``        Large in the table above, every output from a register. Small: not run.
 ``snz_link_mgr``       Large in the table above. Small: not run.
 ``snz_packer``         Large: synthesis gave 204,493 cells, its timing run had not finished.
@@ -337,12 +353,8 @@ still advancing (section 11.8).
 11.7 Failing paths
 ==================
 
-In the runs of section 11.5 the link manager fails on its decoded outputs and
-the transmit link layer on its two listed exceptions, whose budgets are too
-tight for the logic behind them. Neither was fixed in the time given: the NAK
-sent flag can be formed from the registered tick and link state alone, and the
-ready needs its window comparison precomputed a clock ahead for both the
-acknowledged and the unacknowledged case. On earlier RTL the packer
+In the runs of section 11.5 the link manager fails on its decoded outputs.
+On earlier RTL the packer
 failed from the ingress queue count through its run selection to the take
 count ``o_q_take`` (-506.6 ps with 30 % port delays). Under the unit budgets
 of section 11.3.2 that path fails by construction until the take leaves the

@@ -48,8 +48,9 @@ transmitter starts exactly one flit. It sends a replay flit while a replay is
 in progress, otherwise a new data flit when the packer offers a payload and
 the retry window has room, and an idle flit otherwise. ``o_pay_ready`` is
 asserted in every such tick clock in which the window has room, no replay is
-in progress and none starts, and it does not depend on ``i_pay_valid``. The
-packer must hold ``i_pay_valid`` and ``i_pay`` until the transfer.
+in progress or starts and ``i_far`` brings no NAK, and it does not depend on
+``i_pay_valid``. A NAK that starts no replay therefore still costs one flit
+cycle. The packer must hold ``i_pay_valid`` and ``i_pay`` until the transfer.
 
 A data flit carries the next sequence number, which starts at 0 when the link
 comes up and counts modulo 256. An idle flit carries the same number without
@@ -64,13 +65,13 @@ no flit is built in that clock.
 
 ``o_pay_ready`` is the only output that does not leave from a register. A
 registered ready would delay by one clock both the reuse of a retry entry
-freed by an acknowledge and the block of a take by a starting replay. The far
-acknowledge is therefore placed in the window by compares against the
-registered window bounds, without a subtraction, and the room check uses the
-window count of the previous clock, because an acknowledge that frees an entry
-always leaves room. The replay timer compare is registered. The budget of
-``o_pay_ready`` is given in section 11.3.2. Every other output, the flit
-included, comes from a register.
+freed by an acknowledge and the block of a take by a starting replay. The part
+of the ready that needs no acknowledge (window room, replay state and replay
+timer expiry) is therefore registered from the next state. An acknowledge
+that frees an entry always leaves room and stops the timer, so in the clock
+itself only the compares of the acknowledge against the registered window
+bounds and the NAK bit remain. The budget of ``o_pay_ready`` is given in
+section 11.3.2. Every other output, the flit included, comes from a register.
 
 The retry window is counted as the number of data flits sent but not yet
 acknowledged (``outstanding``). A new data flit is allowed when this number is
@@ -85,6 +86,11 @@ full rate with a round trip of 128 clocks.
 The retry buffer is one ``snz_ram_1p`` of RETRY_DEPTH rows of 1950 bits
 (``payload_t``). A new data flit is written at row ``seq mod RETRY_DEPTH`` in
 the clock it is taken, directly from ``i_pay``.
+
+The header register is loaded with the offered payload whether or not it is
+taken. For an idle flit the slot count, slot map and slots are cleared at the
+output of the header register, so the take does not drive the whole flit
+width in the clock of ``o_pay_ready``.
 
 The pipeline has a fixed latency of four clocks from the tick to
 ``o_flit_valid``, as listed below.
@@ -119,7 +125,11 @@ Register           Width  Link-up      Content
 ``replay_seq_r``   8      0            Sequence number of the next replay flit
 ``progress_r``     1      1            Acknowledge progress since the last replay start
 ``timer_r``        16     0            Clocks without progress while flits are outstanding
-``timer_due_r``    1      0            ``timer_r`` has reached ``i_replay_timeout``
+``timer_due_r``    1      0            ``timer_r`` has reached the previous ``i_replay_timeout`` (1 with a
+                                       timeout of 0)
+``window_wraps_r`` 1      0            ``last_seq_r`` is below ``far_ack_r``, so the window wraps past 255
+``ready_no_ack_r`` 1      1            Window room, no replay and no timer expiry, the ready without an
+                                       acknowledge
 ``nak_sent_r``     1      0            The last header built carried the NAK (``o_local_nak_sent``)
 ``retrain_r``      1      0            ``i_retrain`` one clock earlier
 =================  =====  ===========  ==================================================
@@ -300,12 +310,15 @@ Assertion                                Rule
 ``snz_link_tx_ack_taken_a``              The acknowledge compares agree with the window count
 ``snz_link_tx_ack_advance_a``            An acknowledge frees entries exactly when it lies past the last one
 ``snz_link_tx_nak_replay_a``             A NAK replays exactly when its acknowledge leaves flits outstanding
-``snz_link_tx_room_a``                   The room check agrees with the window count after the acknowledge
+``snz_link_tx_wraps_a``                  The registered wrap flag agrees with the window bounds
+``snz_link_tx_ready_no_ack_a``           The registered ready terms agree with the window, replay and timer state
+``snz_link_tx_ready_form_a``             ``o_pay_ready`` agrees with the window count after the acknowledge
 ``snz_link_tx_timer_due_a``              The registered expiry agrees with the timer and the timeout
 ``snz_link_tx_one_port_a``               No new flit is written while a replay is armed
 ``snz_link_tx_replay_row_a``             During a replay the read data holds the row of the next replay flit
 ``snz_link_tx_replay_range_a``           The next replay flit lies within RETRY_DEPTH of the next new one
 ``snz_link_tx_no_take_in_replay_a``      No payload is taken during a replay or in the clock that starts one
+``snz_link_tx_idle_payload_a``           An idle flit leaves with slot count, slot map and slots cleared
 ``snz_link_tx_replay_not_idle_a``        A flit built during a replay is a data flit
 ``snz_link_tx_replay_pointer_a``         Acknowledges do not move the replay pointer
 ``snz_link_tx_start_outstanding_a``      A replay starts only with flits outstanding

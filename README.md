@@ -96,7 +96,7 @@ with two values give both. All figures use an acknowledgment round trip of
 
 Synthesis and timing have been run only on single units, before placement at
 the slow corner. Each unit output must leave from a register, which the unit
-runs check with a 250 ps budget at every port between units, and three listed
+runs check with a 250 ps budget at every port between units, and two listed
 exceptions have their own budgets. The figures below come from
 `make synth-unit UNIT=<module>` in the large build.
 
@@ -105,11 +105,12 @@ exceptions have their own budgets. The figures below come from
 | `snz_cxs_egress` | +47.8 ps | 5,534 | 0 |
 | `snz_link_mgr` | +124.2 ps | 13,562 | 0 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
-| `snz_link_tx` | -133.1 ps (two listed exceptions) | 44,446 | 8 |
+| `snz_link_tx` | +41.6 ps | 50,020 | 8 |
 | `snz_packer` | timing not finished | 204,493 | 0 |
 
 The ingress, lane and unpacker units, and every small-build unit but the
-egress (+150.5 ps, 2,798 cells), have no figures from the present RTL, and
+egress (+150.5 ps, 2,798 cells) and the transmit link layer (+44.7 ps,
+50,048 cells), have no figures from the present RTL, and
 the full design has been synthesized only on the RTL from before the
 latest changes (1,784,808 cells, 362,148 um2, timing not finished).
 Section 11 of the datasheet gives every run and its state.
