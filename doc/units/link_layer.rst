@@ -48,22 +48,30 @@ transmitter starts exactly one flit. It sends a replay flit while a replay is
 in progress, otherwise a new data flit when the packer offers a payload and
 the retry window has room, and an idle flit otherwise. ``o_pay_ready`` is
 asserted in every such tick clock in which the window has room, no replay is
-in progress and none starts, and it does not depend on ``i_pay_valid``. The
-packer must hold ``i_pay_valid`` and ``i_pay`` until the transfer.
+in progress or starts and ``i_far`` brings no NAK, and it does not depend on
+``i_pay_valid``. A NAK that starts no replay therefore still costs one flit
+cycle. The packer must hold ``i_pay_valid`` and ``i_pay`` until the transfer.
 
 A data flit carries the next sequence number, which starts at 0 when the link
 comes up and counts modulo 256. An idle flit carries the same number without
 consuming it. Every header receives ``i_local_ack``, ``i_local_nak`` and
 ``i_local_freed`` as they are in the tick clock. ``o_local_nak_sent`` is
-asserted in the tick clock of a flit that carries the NAK, so that the
-receive side can clear its request before the next flit is built.
+registered and is asserted in the clock after the tick of a flit that carries
+the NAK. The receive side still shows the NAK in that clock, so the header
+built in it leaves the NAK out, and the receive side clears its request at the
+end of it. The receive side cannot request a new NAK while one is pending, so
+the NAK that is left out is always the one already sent. In the small build
+no flit is built in that clock.
 
-``o_pay_ready`` and ``o_local_nak_sent`` are the two outputs that do not leave
-from a register. A registered ready would delay by one clock both the reuse of
-a retry entry freed by an acknowledge and the block of a take by a starting
-replay, and a registered NAK-sent flag would leave the NAK pending for one more
-flit. Their budgets are given in section 11.3.2. Every other output, the flit
-included, comes from a register.
+``o_pay_ready`` is the only output that does not leave from a register. A
+registered ready would delay by one clock both the reuse of a retry entry
+freed by an acknowledge and the block of a take by a starting replay. The part
+of the ready that needs no acknowledge (window room, replay state and replay
+timer expiry) is therefore registered from the next state. An acknowledge
+that frees an entry always leaves room and stops the timer, so in the clock
+itself only the compares of the acknowledge against the registered window
+bounds and the NAK bit remain. The budget of ``o_pay_ready`` is given in
+section 11.3.2. Every other output, the flit included, comes from a register.
 
 The retry window is counted as the number of data flits sent but not yet
 acknowledged (``outstanding``). A new data flit is allowed when this number is
@@ -78,6 +86,11 @@ full rate with a round trip of 128 clocks.
 The retry buffer is one ``snz_ram_1p`` of RETRY_DEPTH rows of 1950 bits
 (``payload_t``). A new data flit is written at row ``seq mod RETRY_DEPTH`` in
 the clock it is taken, directly from ``i_pay``.
+
+The header register is loaded with the offered payload whether or not it is
+taken. For an idle flit the slot count, slot map and slots are cleared at the
+output of the header register, so the take does not drive the whole flit
+width in the clock of ``o_pay_ready``.
 
 The pipeline has a fixed latency of four clocks from the tick to
 ``o_flit_valid``, as listed below.
@@ -112,6 +125,12 @@ Register           Width  Link-up      Content
 ``replay_seq_r``   8      0            Sequence number of the next replay flit
 ``progress_r``     1      1            Acknowledge progress since the last replay start
 ``timer_r``        16     0            Clocks without progress while flits are outstanding
+``timer_due_r``    1      0            ``timer_r`` has reached the previous ``i_replay_timeout`` (1 with a
+                                       timeout of 0)
+``window_wraps_r`` 1      0            ``last_seq_r`` is below ``far_ack_r``, so the window wraps past 255
+``ready_no_ack_r`` 1      1            Window room, no replay and no timer expiry, the ready without an
+                                       acknowledge
+``nak_sent_r``     1      0            The last header built carried the NAK (``o_local_nak_sent``)
 ``retrain_r``      1      0            ``i_retrain`` one clock earlier
 =================  =====  ===========  ==================================================
 
@@ -229,10 +248,14 @@ Entering RETRAIN                       Cleared
 =====================================  ===============================
 
 The receive side keeps ``discard_r``, ``nak_r`` and ``nak_timer_r`` in the
-sequence stage. ``o_local_nak`` is ``nak_r``, and ``i_local_nak_sent`` clears
-it in the tick clock of the flit that carries it. The NAK timer counts only
-while the receiver is in discard state with no NAK pending, and it fires when
-it reaches ``i_nak_timeout``.
+sequence stage, and ``o_local_nak`` is ``nak_r``. ``i_local_nak_sent`` is
+asserted for exactly one clock, the clock after a tick whose header carried the
+NAK, and clears ``nak_r`` at the end of that clock. A NAK requested in that
+same clock stays pending and goes out in the next header. This can happen only
+when discard state ended in the clock in which the header of the earlier NAK
+was built. The NAK timer counts only while the receiver is in discard state with no
+NAK pending, so it starts in the clock after the clear, and it fires when it
+reaches ``i_nak_timeout``.
 
 7.3.5 Events
 ============
@@ -281,11 +304,22 @@ Assertion                                Rule
 ``snz_link_tx_ready_a``                  ``o_pay_ready`` only in a tick while the link is up
 ``snz_link_tx_pay_hold_a``               The packer holds an offered payload until it is taken
 ``snz_link_tx_pay_count_a``              A taken payload has 1 to 14 slots
-``snz_link_tx_nak_sent_a``               ``o_local_nak_sent`` only in a tick with a pending NAK
+``snz_link_tx_nak_sent_a``               ``o_local_nak_sent`` only in the clock after a tick with a pending NAK
+``snz_link_tx_nak_sent_due_a``           A tick with a pending NAK not just sent gives ``o_local_nak_sent``
+``snz_link_tx_nak_masked_a``             The header built with ``o_local_nak_sent`` carries no NAK
+``snz_link_tx_nak_once_a``               ``o_local_nak_sent`` is never asserted in two clocks in a row
+``snz_link_tx_ack_taken_a``              The acknowledge compares agree with the window count
+``snz_link_tx_ack_advance_a``            An acknowledge frees entries exactly when it lies past the last one
+``snz_link_tx_nak_replay_a``             A NAK replays exactly when its acknowledge leaves flits outstanding
+``snz_link_tx_wraps_a``                  The registered wrap flag agrees with the window bounds
+``snz_link_tx_ready_no_ack_a``           The registered ready terms agree with the window, replay and timer state
+``snz_link_tx_ready_form_a``             ``o_pay_ready`` agrees with the window count after the acknowledge
+``snz_link_tx_timer_due_a``              The registered expiry agrees with the timer and the timeout
 ``snz_link_tx_one_port_a``               No new flit is written while a replay is armed
 ``snz_link_tx_replay_row_a``             During a replay the read data holds the row of the next replay flit
 ``snz_link_tx_replay_range_a``           The next replay flit lies within RETRY_DEPTH of the next new one
 ``snz_link_tx_no_take_in_replay_a``      No payload is taken during a replay or in the clock that starts one
+``snz_link_tx_idle_payload_a``           An idle flit leaves with slot count, slot map and slots cleared
 ``snz_link_tx_replay_not_idle_a``        A flit built during a replay is a data flit
 ``snz_link_tx_replay_pointer_a``         Acknowledges do not move the replay pointer
 ``snz_link_tx_start_outstanding_a``      A replay starts only with flits outstanding
@@ -305,7 +339,8 @@ Assertion                                Rule
 ``snz_link_rx_ahead_range_a``            A data flit taken as ahead is 1 to RETRY_DEPTH - 1 ahead
 ``snz_link_rx_nak_in_discard_a``         A NAK is requested only in discard state
 ``snz_link_rx_nak_held_a``               A NAK is held until it is sent or withdrawn
-``snz_link_rx_nak_once_a``               A sent NAK is withdrawn in the next clock
+``snz_link_rx_nak_once_a``               A pending NAK is withdrawn in the clock after its sent flag
+``snz_link_rx_nak_not_renewed_a``        No new NAK is requested while one is pending
 ``snz_link_rx_nak_first_error_a``        Entering discard state requests a NAK
 ``snz_link_rx_discard_end_a``            The expected flit ends discard state and withdraws the NAK
 ``snz_link_rx_retrain_clear_a``          Retrain clears discard state, NAK and timer and keeps the expected number
