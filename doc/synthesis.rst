@@ -487,9 +487,10 @@ Unit                   Cells        Layout size       Reason
                                                       sets a sequence constant and, as read in the
                                                       RTL, does not change the flit datapath, so no
                                                       parameter reduces the unit
-``snz_link_tx``        44,446 and   Large, whole      The retry depth sets only the depth of the
-                       8 macros                       retry buffer macros. The flit datapath is
-                                                      fixed at 256 bytes and no parameter reduces it
+``snz_link_tx``        50,020 and   Large, whole      The retry depth sets only the depth of the
+                       8 macros                       retry buffer macros, and the small build has
+                                                      50,048 cells. The flit datapath is fixed at
+                                                      256 bytes and no parameter reduces it
 ``snz_cxs_ingress``    183,778      Not planned       No size under 40,000 cells has been measured.
                                                       Scaled by its data width and queue slots, the
                                                       small build would still have about 66,000

@@ -118,7 +118,7 @@ Section 11 of the datasheet gives every run and its state.
 
 The units are laid out by `make pnr` whole where they have up to 40,000
 cells. The egress (5,534 cells) and the link manager (13,562 cells) are
-planned whole. The receive and transmit link layers (43,400 and 44,446 cells)
+planned whole. The receive and transmit link layers (43,400 and 50,020 cells)
 are planned whole because no parameter reduces their flit datapath. The
 ingress, packer, unpacker and lane have no size under 40,000 cells yet and
 are not in the plan. Only the egress has been laid out so far, with every
