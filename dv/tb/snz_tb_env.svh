@@ -546,6 +546,9 @@ class snz_tb_env;
   endtask
 
   function void finish();
+    snz_tb_log::info($sformatf("stimulus: %0d ingress packets, %0d bytes, hash %08h, first packet %s",
+                               model.stimulus_packets, model.stimulus_bytes, model.stimulus_hash,
+                               model.first_packet));
     snz_tb_log::summary();
     if (snz_tb_log::failed != 0) $fatal(1, "%0d check(s) failed", snz_tb_log::failed);
     $finish;

@@ -85,6 +85,12 @@ class snz_tb_model extends snz_tb_sink;
   snz_tb_stat lat_in_multi;
   snz_tb_stat lat_out_multi;
 
+  // Stimulus fingerprint, so that runs of two seeds can be compared
+  longint     stimulus_packets;
+  longint     stimulus_bytes;
+  bit [31:0]  stimulus_hash = 32'h811C_9DC5;
+  string      first_packet = "none";
+
   function new(snz_tb_cfg c);
     cfg            = c;
     lat_in_single  = new("CXS ingress to lane output, one-flit groups");
@@ -98,6 +104,17 @@ class snz_tb_model extends snz_tb_sink;
     bit          counted;
     pkt.dir  = die;
     pkt.port = port;
+
+    if (stimulus_packets == 0) begin
+      first_packet = $sformatf("%s, %0d bytes, CXSPRCLTYPE %0d, bytes", stream_name(die, port),
+                               pkt.data.size(), pkt.prcltype);
+      for (int i = 0; i < 8 && i < pkt.data.size(); i++) begin
+        first_packet = {first_packet, $sformatf(" %02x", pkt.data[i])};
+      end
+    end
+    stimulus_packets++;
+    stimulus_bytes += pkt.data.size();
+    foreach (pkt.data[i]) stimulus_hash = (stimulus_hash ^ 32'(pkt.data[i])) * 32'h0100_0193;
 
     // The ingress ends a group on its 32nd slot. A packet that started
     // before the latest loss event and ends after it belongs to the group
