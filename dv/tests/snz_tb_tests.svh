@@ -3,6 +3,8 @@
 // Top-level tests, selected with +TEST=name
 // =============================================================================
 
+`include "snz_tb_review_tests.svh"
+
 class snz_tb_tests;
 
   // ---------------------------------------------------------------------------
@@ -1759,6 +1761,7 @@ class snz_tb_tests;
         snz_tb_port_tests::run(env, name, found);
         if (!found) snz_tb_reg_tests::run(env, name, found);
         if (!found) snz_tb_health_tests::run(env, name, found);
+        if (!found) snz_tb_review_tests::run(env, name, found);
         if (!found) snz_tb_log::fail({"unknown test ", name});
       end
     endcase
