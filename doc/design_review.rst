@@ -122,8 +122,8 @@ No.   Failing case                                  Severity  Fix               
       when the credit leaves the count
 2     Clock c-1: the packer takes 14 slots of port  Low       Sentence added to section 7.1.6.2: the clear keeps  needed: ingress unit test with a 14-slot
       p, ending inside a spilled group (in_group_r            the slot queue and applies the take of its own      take and a spilled group in the clear
-      set). Clock c: o_q_take is 14 and                       clock, as the logic already does (the queue is      clock, and a top-level clear with slots
-      quarantine_clear reaches the port. Section              emptied only at a link down)                        still queued
+      set). Clock c: o_q_take is 14 and                       clock, as the logic already does (the queue is      clock. Top test review_quarantine_queued
+      quarantine_clear reaches the port. Section              emptied only at a link down)
       7.1.6.2 says the clear resets the port, but
       not whether the slot queue is kept and the
       take applied. If the queue is reset, the
@@ -149,9 +149,9 @@ No.   Failing case                                  Severity  Fix               
       markers starts another retrain. Missing
       sentence: synced_r, discard_r and nak_r are
       held at 0 while i_retrain is high
-4     Small build, one direction dead under         Low       Section 4.6 reworded: the large build finds a dead  needed: small-build dead direction under
-      traffic from clock g. The 512th bad flit                link sooner by the bad-flit run, and in the small   traffic, expecting one retrain from
-      arrives at about g + 2,048, because a flit              build either rule can start the retrain of a busy   either trigger
+4     Small build, one direction dead under         Low       Section 4.6 reworded: the large build finds a dead  Top test review_dead_direction
+      traffic from clock g. The 512th bad flit                link sooner by the bad-flit run, and in the small
+      arrives at about g + 2,048, because a flit              build either rule can start the retrain of a busy
       takes four clocks. The NAK timer resends the            link
       NAK every 512 clocks, so the fourth replay
       without progress retrains at about g +

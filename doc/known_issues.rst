@@ -15,8 +15,13 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-None known                                      Every test in make test passed in the last full run of the suite (.ci/run,
-                                                178 passed, 0 failed).
+review_retrain_sideband, small build, seeds 3,  With the sideband of the die that asks for the retrain 60 clocks slower
+4, 7 and 8                                      than the other way, the far die counts 2 CRC errors, 1 NAK and 1 bad-flit
+                                                run while it is still ACTIVE. The asker's lanes stop carrying flits about
+                                                one sideband delay before the far die's lanes do, while section 5.4 keeps
+                                                the lanes in DATA until both sides agree. No packet is lost and no second
+                                                retrain follows. The large build has not been run with this test, and it
+                                                is listed for both builds in dv/tests/known_failures.txt.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
