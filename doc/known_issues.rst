@@ -133,7 +133,13 @@ Design review of this change                    The registered take between the 
                                                 started by a bad-flit run, change the architecture but have not been
                                                 through a design review. Their loop cases were reasoned through by their
                                                 designers only.
-Seeds                                           scripts/run_regress.sh (make regress) runs every top-level test with seeds
-                                                1 to 10 in both builds. It has been run for the link health tests only,
-                                                with three seeds in the small build.
+Seeds                                           make regress ran every small-build test with seeds 1 to 10 (640 runs, all
+                                                passed) and the three review tests with seeds 1 to 10 in the small build
+                                                (30 runs, the 4 failures of section 10.1). No large-build run has been
+                                                made with seeds 1 to 10, because the stop time of the run came first.
+Seed reach                                      apb_regs, reg_meet, reg_port_counters and reg_reset run the same sequence
+                                                at every seed, and reg_link_down one of two, so their extra seeds repeat
+                                                the same check with other data values at most. The PHY of direction A to
+                                                B at seed n + 1 draws the same random bit errors as direction B to A at
+                                                seed n, because both take the seed 2n + 3.
 ==============================================  ==========================================================================

@@ -504,9 +504,83 @@ health_no_good_flit         TRAIN_TIMEOUT 6,000, a lane stuck from the first fli
                             ACTIVE, CRC_ERRORS and BAD_FLIT_RUNS 0, spare mapped
 ==========================  =======================================================  ============
 
-The multi-seed regression ``scripts/run_regress.sh`` runs every test of the
-lists with seeds 1 to 10 in both builds and summarizes the results against
-the known failures. It is not part of ``make test``.
+12.3.4 Design review cases
+--------------------------
+
+The tests below check cases of the third design review at the top level and
+are listed in ``dv/tests/review_tests.txt``. The seed chooses the die, port or
+direction of each case.
+
+==========================  =======================================================  ============
+Test                        Stimulus and purpose                                     Builds
+==========================  =======================================================  ============
+review_quarantine_queued    The far egress of one stream withholds every grant, so   large, small
+                            its far pool fills and 64-byte packets wait in the
+                            ingress queue (8 to 80 slots). A CXSVALIDCHK error with
+                            no packet open quarantines the port, the upstream
+                            leaves RUN and the port is cleared, with the far pool
+                            released 0 to 300 clocks into the clear write. Every
+                            queued packet arrives once and in order, and
+                            ING_CTRL_PARITY rises by one (section 7.1.6.2)
+review_retrain_sideband     Sideband delay of 60 clocks one way and 6 the other,     large, small
+                            BAD_FLIT_THRESHOLD 2 on both dies, a register retrain
+                            on one die under traffic. One retrain per die, and
+                            CRC_ERRORS, NAKS_SENT and BAD_FLIT_RUNS unchanged, so no
+                            window of the die that is later in or out of RETRAIN is
+                            counted as a bad flit. Seeds 1 to 4 cover the four
+                            combinations of asking die and slow direction
+review_dead_direction       Every lane of one direction stuck at 1 under traffic     large, small
+                            until the retrain shows on the lanes, from either the
+                            bad-flit run or the replays without progress. Exactly
+                            one retrain, RETRAINS up by one, no link down, empty
+                            lane maps, BAD_FLIT_RUNS up by at most one at the
+                            receiver, and nothing lost or duplicated
+==========================  =======================================================  ============
+
+12.3.5 Seed regression
+----------------------
+
+``make regress`` (``scripts/run_regress.sh``) runs every test of the lists
+with seeds 1 to 10, the small build first and then the large build. It is not
+part of ``make test``. The seed reaches the stimulus as the ``+SEED`` value,
+which seeds the random generators of the drivers, responders, PHY and tests,
+and as ``+verilator+seed``, which seeds ``$urandom`` and the random initial
+register values. Every run ends with a ``stimulus`` line that gives the number
+and bytes of the ingress packets, a hash of their bytes and the first packet,
+so two seeds of a test can be compared. A run passes only when it exits with
+status 0 within 900 s, prints ``N passed, 0 failed`` and prints no
+``%Error``, ``%Fatal`` or failed assertion. A run that leaves no verdict
+fails. Runs go seed by seed, and ``STOP_AT`` starts no run after a given
+time, so a stopped regression has run every test of a build on its lowest
+seeds. A run that was not started is reported and fails the target.
+
+The regression was run once with ``STOP_AT`` set about two hours after its
+start, two runs at a time (one at a time for about 25 minutes of it), on a
+shared eight-core machine. The three tests of section 12.3.4 were added while
+it ran, so they were run afterwards by the same script with ``REUSE=1`` on a
+small build of the same sources. The results are listed below.
+
+=========================  =======  ========  =====  ======  ======  =============
+Run                        Tests    Seeds     Runs   Passed  Failed  Wall time
+=========================  =======  ========  =====  ======  ======  =============
+Small build                64       1 to 10   640    640     0       1 h 42 min
+Small build, review tests  3        1 to 10   30     26      4       2 min 48 s
+Large build                68       none      0      0       0       not run
+=========================  =======  ========  =====  ======  ======  =============
+
+The four failures are review_retrain_sideband at seeds 3, 4, 7 and 8, the
+known failure of section 10.1, and every other run passed. The large build
+was compiled, but the stop time came before its first run, so no large run
+was made. The slowest small runs took 244 s (target2) and 315 s
+(reg_link_counters, on the loaded machine), and all 640 took 10,237 s
+together.
+
+Over seeds 1 to 10 every test that sends packets through the ingress
+monitors printed ten different ``stimulus`` lines. The register tests
+apb_regs, reg_meet, reg_port_counters and reg_reset printed the same log at
+all ten seeds, and reg_link_down two different logs, because they drive fixed
+sequences. In them the seed changes at most the written values, the data of
+the flits that the test drives itself and the register values before reset.
 
 12.4 Measurements
 =================
