@@ -15,13 +15,13 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-review_retrain_sideband, small build, seeds 3,  With the sideband of the die that asks for the retrain 60 clocks slower
-4, 7 and 8                                      than the other way, the far die counts 2 CRC errors, 1 NAK and 1 bad-flit
-                                                run while it is still ACTIVE. The asker's lanes stop carrying flits about
-                                                one sideband delay before the far die's lanes do, while section 5.4 keeps
-                                                the lanes in DATA until both sides agree. No packet is lost and no second
-                                                retrain follows. The large build has not been run with this test, and it
-                                                is listed for both builds in dv/tests/known_failures.txt.
+review_retrain_sideband, both builds, seeds 3,  With the sideband of the die that asks for the retrain 60 clocks slower
+4, 7 and 8                                      than the other way, the far die counts CRC errors (2 in the small build, 4
+                                                to 4 in the large), 1 NAK and 1 bad-flit run while it is still ACTIVE. The
+                                                asker's lanes stop carrying flits about one sideband delay before the far
+                                                die's lanes do, while section 5.4 keeps the lanes in DATA until both sides
+                                                agree. No packet is lost and no second retrain follows. Listed for both
+                                                builds in dv/tests/known_failures.txt.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
@@ -134,9 +134,10 @@ Design review of this change                    The registered take between the 
                                                 through a design review. Their loop cases were reasoned through by their
                                                 designers only.
 Seeds                                           make regress ran every small-build test with seeds 1 to 10 (640 runs, all
-                                                passed) and the three review tests with seeds 1 to 10 in the small build
-                                                (30 runs, the 4 failures of section 10.1). No large-build run has been
-                                                made with seeds 1 to 10, because the stop time of the run came first.
+                                                passed) but only five large-build tests with seed 1 (all passed) before
+                                                its stop time, so 675 large-build runs were not made. The three review
+                                                tests ran with seeds 1 to 10 in both builds (60 runs, the 8 failures of
+                                                section 10.1).
 Seed reach                                      apb_regs, reg_meet, reg_port_counters and reg_reset run the same sequence
                                                 at every seed, and reg_link_down one of two, so their extra seeds repeat
                                                 the same check with other data values at most. The PHY of direction A to

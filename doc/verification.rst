@@ -556,24 +556,26 @@ seeds. A run that was not started is reported and fails the target.
 
 The regression was run once with ``STOP_AT`` set about two hours after its
 start, two runs at a time (one at a time for about 25 minutes of it), on a
-shared eight-core machine. The three tests of section 12.3.4 were added while
-it ran, so they were run afterwards by the same script with ``REUSE=1`` on a
-small build of the same sources. The results are listed below.
+shared eight-core machine, and took 115 min in all. The three tests of
+section 12.3.4 were added while it ran, so they were run afterwards by the
+same script with ``REUSE=1`` on builds of the same sources. The results are
+listed below.
 
-=========================  =======  ========  =====  ======  ======  =============
-Run                        Tests    Seeds     Runs   Passed  Failed  Wall time
-=========================  =======  ========  =====  ======  ======  =============
-Small build                64       1 to 10   640    640     0       1 h 42 min
-Small build, review tests  3        1 to 10   30     26      4       2 min 48 s
-Large build                68       none      0      0       0       not run
-=========================  =======  ========  =====  ======  ======  =============
+=========================  =====  ========  =====  ======  ======  ===========
+Run                        Tests  Seeds     Runs   Passed  Failed  Wall time
+=========================  =====  ========  =====  ======  ======  ===========
+Small build                64     1 to 10   640    640     0       102 min
+Large build                68     1         5      5       0       1 min
+Small build, review tests  3      1 to 10   30     26      4       2.8 min
+Large build, review tests  3      1 to 10   30     26      4       3.8 min
+=========================  =====  ========  =====  ======  ======  ===========
 
-The four failures are review_retrain_sideband at seeds 3, 4, 7 and 8, the
-known failure of section 10.1, and every other run passed. The large build
-was compiled, but the stop time came before its first run, so no large run
-was made. The slowest small runs took 244 s (target2) and 315 s
-(reg_link_counters, on the loaded machine), and all 640 took 10,237 s
-together.
+Of the large build, only the first five health tests ran with seed 1 before
+the stop time, and 675 large runs were not started. The eight failures are
+review_retrain_sideband at seeds 3, 4, 7 and 8 in each build, the known
+failure of section 10.1, and every other run passed. The slowest small runs
+took 244 s (target2) and 315 s (reg_link_counters, on the loaded machine),
+and the 640 small runs took 10,237 s together.
 
 Over seeds 1 to 10 every test that sends packets through the ingress
 monitors printed ten different ``stimulus`` lines. The register tests

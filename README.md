@@ -89,7 +89,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.71 %, 96.64 % | `make test` (top test `target2`) |
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
-| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 0 runs made | 670, 666, 4 (known failure, section 10.1) | `make regress` |
+| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 35, 31, 4 (known failure, section 10.1), 675 runs not made | 670, 666, 4 (known failure, section 10.1) | `make regress` |
 
 The two directions of the link are measured separately, and the figures
 with two values give both. All figures use an acknowledgment round trip of
