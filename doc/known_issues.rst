@@ -17,7 +17,7 @@ Item                                            Reason
 ==============================================  ==========================================================================
 review_retrain_sideband, both builds, seeds 3,  With the sideband of the die that asks for the retrain 60 clocks slower
 4, 7 and 8                                      than the other way, the far die counts CRC errors (2 in the small build, 4
-                                                to 4 in the large), 1 NAK and 1 bad-flit run while it is still ACTIVE. The
+                                                in the large), 1 NAK and 1 bad-flit run while it is still ACTIVE. The
                                                 asker's lanes stop carrying flits about one sideband delay before the far
                                                 die's lanes do, while section 5.4 keeps the lanes in DATA until both sides
                                                 agree. No packet is lost and no second retrain follows. Listed for both
