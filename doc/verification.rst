@@ -525,10 +525,10 @@ review_quarantine_queued    The far egress of one stream withholds every grant, 
 review_retrain_sideband     Sideband delay of 60 clocks one way and 6 the other,     large, small
                             BAD_FLIT_THRESHOLD 2 on both dies, a register retrain
                             on one die under traffic. One retrain per die, and
-                            CRC_ERRORS, NAKS_SENT and BAD_FLIT_RUNS unchanged, so no
-                            window of the die that is later in or out of RETRAIN is
-                            counted as a bad flit. Seeds 1 to 4 cover the four
-                            combinations of asking die and slow direction
+                            CRC_ERRORS, NAKS_SENT and BAD_FLIT_RUNS unchanged, so
+                            no window of the die that is later in or out of
+                            RETRAIN is counted as a bad flit. Seeds 1 to 4 cover
+                            the four combinations of asking die and slow direction
 review_dead_direction       Every lane of one direction stuck at 1 under traffic     large, small
                             until the retrain shows on the lanes, from either the
                             bad-flit run or the replays without progress. Exactly
