@@ -15,8 +15,13 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-None known                                      Every test in make test passed in the last full run of the suite (.ci/run,
-                                                178 passed, 0 failed).
+review_retrain_sideband, both builds, seeds 3,  With the sideband of the die that asks for the retrain 60 clocks slower
+4, 7 and 8                                      than the other way, the far die counts CRC errors (2 in the small build, 4
+                                                in the large), 1 NAK and 1 bad-flit run while it is still ACTIVE. The
+                                                asker's lanes stop carrying flits about one sideband delay before the far
+                                                die's lanes do, while section 5.4 keeps the lanes in DATA until both sides
+                                                agree. No packet is lost and no second retrain follows. Listed for both
+                                                builds in dv/tests/known_failures.txt.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
@@ -128,7 +133,14 @@ Design review of this change                    The registered take between the 
                                                 started by a bad-flit run, change the architecture but have not been
                                                 through a design review. Their loop cases were reasoned through by their
                                                 designers only.
-Seeds                                           scripts/run_regress.sh (make regress) runs every top-level test with seeds
-                                                1 to 10 in both builds. It has been run for the link health tests only,
-                                                with three seeds in the small build.
+Seeds                                           make regress ran every small-build test with seeds 1 to 10 (640 runs, all
+                                                passed) but only five large-build tests with seed 1 (all passed) before
+                                                its stop time, so 675 large-build runs were not made. The three review
+                                                tests ran with seeds 1 to 10 in both builds (60 runs, the 8 failures of
+                                                section 10.1).
+Seed reach                                      apb_regs, reg_meet, reg_port_counters and reg_reset run the same sequence
+                                                at every seed, and reg_link_down one of two, so their extra seeds repeat
+                                                the same check with other data values at most. The PHY of direction A to
+                                                B at seed n + 1 draws the same random bit errors as direction B to A at
+                                                seed n, because both take the seed 2n + 3.
 ==============================================  ==========================================================================
