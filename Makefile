@@ -111,3 +111,4 @@ mutants:
 # -----------------------------------------------------------------------------
 include syn/synth.mk
 include dv/formal/formal.mk
+include dv/gate/gate.mk
