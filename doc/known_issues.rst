@@ -50,8 +50,13 @@ Unit cell counts                                Only snz_cxs_egress (both builds
                                                 snz_link_rx have cell counts from the present RTL (section 11.5). The
                                                 lane, unpacker, packer timing and ingress runs, and every other small-
                                                 build run, are not done, so the layout plan of make pnr is open.
-make pnr, hold and the gate-level check         Not built or run. No fast-corner or hold figure, no placement or routing,
-                                                and no Icarus run of a netlist from X.
+make pnr and hold                               Not built or run. No fast-corner or hold figure, and no placement or
+                                                routing.
+Gate-level netlist test                         make gate-test has not run to its end. The small-build netlist has 867,482
+                                                cells, and Verilator's front end passed 6 GB on it within two minutes. It
+                                                was stopped there because the 23 GB machine, shared with other jobs, was
+                                                running out of memory. The reset check from X (make gate-reset) passed on
+                                                the same netlist. The large-build netlist has not been simulated.
 Coverage                                        make coverage is built but has run only on part of the suite (the ingress,
                                                 egress, packer and unpacker unit tests and 38 small-build top-level runs):
                                                 97.4 % of lines, 97.0 % of branches and 107 of 131 cover point bins. The

@@ -803,8 +803,104 @@ A proof that fails on the current design stays in the suite and is listed in
 ``dv/formal/known_failures.txt`` with its reason. It is reported as a known
 failure and must still fail with a counterexample.
 
-12.9 Not yet covered
-====================
+12.9 Gate-level simulation
+==========================
+
+The small build is synthesized whole by ``make synth-small``, into
+``build/syn/snz_d2d_top_small``, and its netlist is simulated by ``make gate``,
+which is not part of CI. OpenROAD first writes a flat Verilog netlist from
+the synthesized database (``1_synth.odb``), and the top module is renamed
+``snz_d2d_top_netlist``. The ASAP7 cells are simulated with the platform's own
+models, the ``*RVT*.v`` files and ``empty.v`` in
+``platforms/asap7/verilog/stdcell`` of the OpenROAD flow, which are read where
+they lie. The SRAM macros use the models in ``syn/models``. Simulation has zero
+delay, so no timing is checked.
+
+The targets are listed below.
+
+=====================  ==================================================================
+Target                 Action
+=====================  ==================================================================
+``make gate-netlist``  Write ``build/gate/netlist.v`` from the small build's database
+``make gate-test``     One top-level test with both adapters as netlists, in Verilator
+``make gate-reset``    Reset from unknown state, in Icarus Verilog 13
+``make gate``          Both checks
+=====================  ==================================================================
+
+Each step fails when a tool, the database, the netlist or a model is missing.
+``GATE_TEST`` and ``GATE_SEED`` select the test of ``make gate-test`` (by
+default ``bringup`` with seed 1).
+
+12.9.1 Netlist test
+-------------------
+
+The top-level testbench of section 12.1 is built with ``dv/gate/snz_d2d_top.sv``
+in place of the RTL top, so both adapters are netlists. This wrapper has the
+ports and the ``SMALL`` parameter of ``snz_d2d_top``, stops unless ``SMALL`` is
+1, and instantiates the netlist. The bind checkers listed in ``dv/tb/files.f``
+are left out because they name RTL internals. The register block signals that
+the coverage collector reads through the hierarchy do not exist in the
+netlist, so the wrapper holds them at zero and refuses a run with ``+COVER``.
+The reference model, the scoreboard, the lane monitors and every other check
+run as in the RTL tests, and the test passes on the same line
+(``N passed, 0 failed``) as in ``make test``. The netlist is built once, as a
+Verilator hierarchical block shared by both adapters (``dv/gate/gate.vlt``),
+and every flop starts from a random value (``+verilator+rand+reset+2``).
+
+12.9.2 Reset from unknown state
+-------------------------------
+
+``tb_gate_reset`` instantiates the netlist in Icarus, where every flop and
+every macro word starts at X. Both resets are held for 16 clocks of
+``i_pclk`` (about 96 clocks of ``i_clk``) and then released, ``i_presetn``
+first. Every input stays quiet with odd parity on each check bit, the PHY is
+not ready and no APB access is made. In each of the 512 ``i_clk`` clocks
+after the release, the outputs below must carry no X or Z bit, or the run
+fails.
+
+==================================================  ===============================================
+Output                                              Kind
+==================================================  ===============================================
+``o_ing_cxscrdgnt``, ``o_ing_cxsactiveack``,        CXS ingress control, in STOP after reset
+``o_ing_cxsdeacthint`` and their check bits         (section 2.2)
+``o_egr_cxsvalid``, ``o_egr_cxscrdrtn``,            CXS egress control, in STOP after reset
+``o_egr_cxsactivereq`` and their check bits         (section 2.2)
+``o_phy_tx_lane``                                   Lane words, all zero in lane mode OFF
+                                                    (section 7.6.2)
+``o_phy_sb_tx_valid``                               Sideband valid
+``o_pready``, ``o_pslverr``                         APB response
+``o_irq``                                           Interrupt
+==================================================  ===============================================
+
+The CXS flit fields of the egress ports (data, CXSCNTL, CXSPRCLTYPE, CXSLAST
+and their check bits), ``o_phy_sb_tx_data`` and ``o_prdata`` carry meaning only
+with their valid or ready. Their unknown bits at the end of the run are
+reported but not checked.
+
+12.9.3 Results
+--------------
+
+The results of the last runs are listed below.
+
+=====================  ==================================  ==================  ==========  ===========================================
+Target                 Build and check                     Tool                Run time    Result
+=====================  ==================================  ==================  ==========  ===========================================
+``make gate-netlist``  Small build, 867,482 cells and 28   OpenROAD            69 s        Netlist written
+                       macros
+``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   852 s       Passed: 8,704 output checks, none unknown,
+                       512 clocks                                                          and no unknown bit on the unchecked outputs
+``make gate-test``     Small build, ``bringup``, seed 1    Verilator 5.052     Not run     Stopped in Verilator's front end at 6 GB,
+                                                                                           before any simulation
+=====================  ==================================  ==================  ==========  ===========================================
+
+Icarus took about 3 minutes and 8.4 GB to compile the netlist, and the run
+took the rest of the 852 s in 3.1 GB. The netlist test could not be
+built in the memory of the machine used (23 GB, shared with other jobs), so
+the small-build netlist has passed no top-level test. The large-build netlist
+has not been simulated.
+
+12.10 Not yet covered
+=====================
 
 The points below are not covered at the top level:
 

@@ -12,6 +12,7 @@ test_name=${GATE_TEST:-bringup}
 seed=${GATE_SEED:-1}
 jobs=${JOBS:-2}
 limit=${GATE_TIMEOUT:-14400}
+opt=${GATE_OPT:--O0}
 cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
 odb=$syn/results/asap7/snz_d2d_top/base/1_synth.odb
 netlist=$out/netlist.v
@@ -64,7 +65,9 @@ case $step in
   # ---------------------------------------------------------------------------
   # One top-level test with both adapters as netlists, in Verilator
   # ---------------------------------------------------------------------------
-  # The bind assertions name RTL internals, so they are left out.
+  # The bind assertions name RTL internals, so they are left out. The netlist
+  # is built once as a hierarchical block for both adapters, and compiled
+  # with -O0 because -O1 doubles the compile time of the cell code.
   test)
     need verilator timeout
     need_netlist
@@ -73,7 +76,7 @@ case $step in
     mkdir -p "$dir"
     grep -v '^dv/formal/sva/' dv/tb/files.f >"$dir/files.f"
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --timescale 1ps/1ps -CFLAGS -O1 -j "$jobs" -GSMALL=1 \
+      --timescale 1ps/1ps --hierarchical -CFLAGS "$opt" -j "$jobs" -GSMALL=1 dv/gate/gate.vlt \
       "$netlist" "${models[@]}" dv/gate/snz_d2d_top.sv -f "$dir/files.f" \
       --top-module tb_top -LDFLAGS -lz -Mdir "$dir/obj" -o tb_top >"$dir/build.log" 2>&1 \
       || fail "build failed, see $dir/build.log"

@@ -189,16 +189,18 @@ module tb_gate_reset;
   int unsigned data_unknown;
 
   task automatic check_known(input string name, input logic [LANES*32-1:0] value, input int unsigned width);
-    logic [LANES*32-1:0] mask;
-    mask = '0;
+    int unsigned unknown;
+    unknown = 0;
     for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
-      mask[bit_index] = 1'b1;
+      if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
+        unknown++;
+      end
     end
     checks++;
-    if (^(value & mask) === 1'bx) begin
+    if (unknown != 0) begin
       errors++;
       if (errors <= 20) begin
-        $display("tb_gate_reset: FAIL %s unknown (%b) at %0t", name, value[width-1:0], $realtime);
+        $display("tb_gate_reset: FAIL %s has %0d unknown bits at %t", name, unknown, $realtime);
       end
     end
   endtask
@@ -236,6 +238,7 @@ module tb_gate_reset;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    $timeformat(-9, 3, " ns", 0);
     checks = 0;
     errors = 0;
 
@@ -257,7 +260,7 @@ module tb_gate_reset;
                  + count_unknown(egr_last, PORTS) + count_unknown(egr_lastchk, PORTS)
                  + count_unknown(sb_tx_data, 8) + count_unknown(prdata, 32);
     $display("MEASURE gate_reset: %0d unknown bits on unchecked data outputs", data_unknown);
-    $display("tb_gate_reset: %0d output checks over %0d clocks, %0d unknown", checks, CHECK_CLKS, errors);
+    $display("tb_gate_reset: %0d output checks over %0d clocks, %0d failed", checks, CHECK_CLKS, errors);
 
     if (errors != 0) begin
       $fatal(1, "tb_gate_reset: FAIL");

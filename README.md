@@ -72,6 +72,8 @@ one per core (`make test JOBS=2`).
 | `make model` | Rumur runs of the two protocol models |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
+| `make synth-small` | The small build through synthesis and timing, into `build/syn/snz_d2d_top_small` |
+| `make gate` | The netlist of `make synth-small`: top-level test `bringup` in Verilator and reset from unknown state in Icarus Verilog 13 |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the proofs,
 Rumur for the models, the OpenROAD flow for synthesis, and zlib are
