@@ -894,7 +894,9 @@ Target                 Build and check                     Tool                R
 =====================  ==================================  ==================  ==========  ===========================================
 
 Icarus took about 3 minutes and 8.4 GB to compile the netlist, and the run
-took the rest of the 852 s in 3.1 GB. The netlist test could not be
+took the rest of the 852 s in 3.1 GB. A copy of the testbench with
+``o_irq`` forced to X was run once on the same netlist and failed in each of
+the 512 clocks. The netlist test could not be
 built in the memory of the machine used (23 GB, shared with other jobs), so
 the small-build netlist has passed no top-level test. The large-build netlist
 has not been simulated.
