@@ -100,8 +100,12 @@ case $step in
   # ---------------------------------------------------------------------------
   # Reset from X in Icarus
   # ---------------------------------------------------------------------------
+  # Icarus 12 leaves the delayed clock of the cell timing checks undriven, so
+  # no flop ever loads and every output stays X.
   reset)
     need iverilog vvp
+    iverilog -V 2>&1 | head -1 | grep -Eq 'version (1[3-9]|[2-9][0-9])\.' \
+      || fail "Icarus Verilog 13 or later needed, found: $(iverilog -V 2>&1 | head -1)"
     need_netlist
     dir=$out/reset
     rm -rf "$dir"
