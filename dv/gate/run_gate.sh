@@ -104,8 +104,9 @@ case $step in
   # no flop ever loads and every output stays X.
   reset)
     need iverilog vvp
-    iverilog -V 2>&1 | head -1 | grep -Eq 'version (1[3-9]|[2-9][0-9])\.' \
-      || fail "Icarus Verilog 13 or later needed, found: $(iverilog -V 2>&1 | head -1)"
+    version=$(iverilog -V 2>&1 | head -1)
+    [[ $version =~ version\ (1[3-9]|[2-9][0-9])\. ]] \
+      || fail "Icarus Verilog 13 or later needed, found: $version"
     need_netlist
     dir=$out/reset
     rm -rf "$dir"
