@@ -828,6 +828,8 @@ Target                 Action
 =====================  ==================================================================
 
 Each step fails when a tool, the database, the netlist or a model is missing.
+The reset check also refuses Icarus versions before 13, which do not drive
+the delayed clock of the cell models' timing checks, so every flop stays X.
 ``GATE_TEST`` and ``GATE_SEED`` select the test of ``make gate-test`` (by
 default ``bringup`` with seed 1).
 
@@ -887,14 +889,14 @@ Target                 Build and check                     Tool                R
 =====================  ==================================  ==================  ==========  ===========================================
 ``make gate-netlist``  Small build, 867,482 cells and 28   OpenROAD            69 s        Netlist written
                        macros
-``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   852 s       Passed: 8,704 output checks, none unknown,
+``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   406 s       Passed: 8,704 output checks, none unknown,
                        512 clocks                                                          and no unknown bit on the unchecked outputs
 ``make gate-test``     Small build, ``bringup``, seed 1    Verilator 5.052     Not run     Stopped in Verilator's front end at 6 GB,
                                                                                            before any simulation
 =====================  ==================================  ==================  ==========  ===========================================
 
-Icarus took about 3 minutes and 8.4 GB to compile the netlist, and the run
-took the rest of the 852 s in 3.1 GB. A copy of the testbench with
+Icarus took about 3 minutes and 8.4 GB to compile the netlist, and the
+simulation ran in 3.1 GB. A copy of the testbench with
 ``o_irq`` forced to X was run once on the same netlist and failed in each of
 the 512 clocks. The netlist test could not be
 built in the memory of the machine used (23 GB, shared with other jobs), so
