@@ -112,3 +112,4 @@ mutants:
 include syn/synth.mk
 include syn/pnr.mk
 include dv/formal/formal.mk
+include dv/gate/gate.mk

@@ -73,6 +73,8 @@ one per core (`make test JOBS=2`).
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
 | `make pnr` | Layout of the units in `syn/pnr_plan.txt` (or one with `UNIT=<module>`) through routing, checked at the slow and fast corners |
+| `make synth-small` | The small build through synthesis and timing, into `build/syn/snz_d2d_top_small` |
+| `make gate` | The netlist of `make synth-small`: top-level test `bringup` in Verilator and reset from unknown state in Icarus Verilog 13 |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the proofs,
 Rumur for the models, the OpenROAD flow for synthesis, and zlib are
