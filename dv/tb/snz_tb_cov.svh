@@ -45,6 +45,7 @@ class snz_tb_cov extends snz_tb_sink;
   longint               data_prev [2];
   longint               replay_starts_prev [2];
   longint               replays_at_start [2];
+  bit [7:0]             replay_first [2];
   bit                   replaying [2];
   bit [67:0]            stuck_prev [2];
   int unsigned          open_group_pkts [2][4];
@@ -111,14 +112,15 @@ class snz_tb_cov extends snz_tb_sink;
     x_side_step: cross cp_side, cp_step;
   endgroup
 
-  // Requests that meet on a CXS port
+  // Requests that meet on a CXS port. The handshake has no path from
+  // ACTIVATE back to STOP, so an ingress takes it only by a port reset.
   covergroup cg_race;
     cp_race: coverpoint race {
       bins egr_grant_in_activate     = {0};
       bins egr_grant_in_deactivate   = {1};
       bins egr_grant_with_flit       = {2};
       bins egr_grant_with_return     = {3};
-      bins ing_request_withdrawn     = {4};
+      bins ing_reset_in_activate     = {4};
       bins ing_grant_with_ack_rising = {5};
       bins ing_flit_in_deactivate    = {6};
       bins ing_return_with_flit      = {7};
@@ -264,6 +266,7 @@ class snz_tb_cov extends snz_tb_sink;
       data_prev[d]          = 0;
       replay_starts_prev[d] = 0;
       replays_at_start[d]   = 0;
+      replay_first[d]       = 8'd0;
       replaying[d]          = 1'b0;
       stuck_prev[d]         = '0;
       for (int p = 0; p < 4; p++) begin
@@ -443,11 +446,12 @@ class snz_tb_cov extends snz_tb_sink;
       link_prev[d] = link_state;
     end
 
-    // A NAK from die d asks the far transmitter to replay
+    // A NAK from die d meets a far replay whose range, from its first flit
+    // to the newest, crosses sequence 255 to 0
     if (m.naks != naks_prev[d]) begin
       snz_tb_lane_monitor far;
       far = lmon[1-d];
-      if (far.in_replay && far.replay_next > far.next_seq) hit_corner(1);
+      if (far.in_replay && replay_first[1-d] > 8'(far.next_seq - 8'd1)) hit_corner(1);
       naks_prev[d] = m.naks;
     end
 
@@ -462,6 +466,7 @@ class snz_tb_cov extends snz_tb_sink;
         if (replay_len > 0) cg_replay.sample();
       end
       replays_at_start[d]   = m.replays - 1;
+      replay_first[d]       = 8'(m.replay_next - 8'd1);
       replay_starts_prev[d] = m.replay_starts;
       replaying[d]          = 1'b1;
     end else if (replaying[d] && !m.in_replay) begin
@@ -515,11 +520,25 @@ class snz_tb_cov extends snz_tb_sink;
     end
   endfunction
 
+  // A core reset returns the link and every port to their first state, and
+  // is no transition of the state machines
+  function void in_reset(int unsigned d);
+    link_prev[d] = 0;
+    for (int p = 0; p < 4; p++) begin
+      ing_prev[d][p] = 0;
+      egr_prev[d][p] = 0;
+      ack_prev[d][p] = 1'b0;
+    end
+  endfunction
+
   task run();
     forever begin
       @(posedge dif[0].clk);
       for (int d = 0; d < 2; d++) begin
-        if (dif[d].rst_n !== 1'b1) continue;
+        if (dif[d].rst_n !== 1'b1) begin
+          in_reset(d);
+          continue;
+        end
         ports(d);
         errors(d);
         lanes(d);

@@ -1759,6 +1759,7 @@ class snz_tb_tests;
         snz_tb_port_tests::run(env, name, found);
         if (!found) snz_tb_reg_tests::run(env, name, found);
         if (!found) snz_tb_health_tests::run(env, name, found);
+        if (!found) snz_tb_cov_tests::run(env, name, found);
         if (!found) snz_tb_log::fail({"unknown test ", name});
       end
     endcase
