@@ -502,12 +502,13 @@ class snz_tb_cov extends snz_tb_sink;
 
   // A packet of stream s open after a flit counts the flits it spans, and
   // whether the far pool was full meanwhile, with the far egress in
-  // continuous-data mode
+  // continuous-data mode. A stream stops short of its pool by less than one
+  // 32-slot group, so a pool within 31 slots of its size counts as full.
   function void span(int unsigned d, int unsigned s);
     snz_tb_lane_monitor m;
     bit                 starved;
     m       = lmon[d];
-    starved = m.consumed[s] - lmon[1-d].freed_abs[s] >= longint'(cfg.pool_slots);
+    starved = m.consumed[s] - lmon[1-d].freed_abs[s] >= longint'(cfg.pool_slots) - 31;
     if (span_pkt[d][s] != null) begin
       span_flits[d][s]++;
       span_starved[d][s] |= starved;

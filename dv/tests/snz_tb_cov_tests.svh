@@ -139,8 +139,9 @@ class snz_tb_cov_tests;
   // ---------------------------------------------------------------------------
   // Port reset of an ingress in ACTIVATE
   // ---------------------------------------------------------------------------
-  // The upstream requests while the PHY is not ready, so the port waits in
-  // ACTIVATE. A quarantine clear resets it, and the upstream with it.
+  // The upstream requests while the PHY is not ready, although CXSDEACTHINT
+  // is high, so the port waits in ACTIVATE. A quarantine clear resets it,
+  // and the upstream with it.
   static task cov_act_reset(snz_tb_env env);
     snz_tb_cxs_driver drv;
     bit [31:0]        value;
@@ -150,6 +151,8 @@ class snz_tb_cov_tests;
     drv = env.drv[0][p];
     env.traffic(64, 64, 1, 0, 0);
     drv.pkt_limit = 20;
+    drv.req       = 1'b1;
+    drv.activations++;
     env.clocks(200);
     env.read_reg(0, PORT_STATUS, value);
     snz_tb_log::check(value[2*p+:2] == 2'd1 && env.ing_vif[0][p].activereq === 1'b1,
@@ -237,7 +240,9 @@ class snz_tb_cov_tests;
     int unsigned      done;
     env.bring_up();
     drv = env.drv[0][0];
-    env.traffic(64, 256, 1, 0, 0);
+
+    // Gaps between packets let the upstream gather credits
+    env.traffic(64, 256, 1, 50, 20);
     env.add_packets(200);
     env.read_reg(0, 12'h208, value);
     ctrl_start = value;
