@@ -25,7 +25,7 @@ VLINT      := rtl/lint/waivers.vlt
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link
 TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
-.PHONY: all lint elab test test-unit test-top coverage regress model mutants clean
+.PHONY: all lint elab test test-unit test-top coverage coverage-report regress model mutants clean
 
 all: lint elab test
 
@@ -73,14 +73,19 @@ top-%:
 # -----------------------------------------------------------------------------
 # Coverage: every test of make test on instrumented builds, merged
 # -----------------------------------------------------------------------------
-COV_DIR    := $(BUILD)/coverage
+COV_DIR    ?= $(BUILD)/coverage
 EXCLUSIONS := dv/coverage/exclusions.txt
 
 coverage:
 	rm -rf $(COV_DIR)/results
 	-COVERAGE=1 $(MAKE) -k BUILD=$(COV_DIR) test-unit test-top
 	-scripts/summarize.sh $(COV_DIR)/results
-	find $(COV_DIR) -path '*/coverage/*.dat' -not -path '*/obj/*' | sort >$(COV_DIR)/inputs.txt
+	$(MAKE) coverage-report COV_DIR=$(COV_DIR)
+
+# The report alone, from the data files that instrumented unit and top-level
+# runs left in COV_DIR (CI reports from the runs of its own tests)
+coverage-report:
+	ls $(COV_DIR)/unit_*/coverage/*.dat $(COV_DIR)/top_*/coverage/*.dat 2>/dev/null | sort >$(COV_DIR)/inputs.txt
 	test -s $(COV_DIR)/inputs.txt
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/inputs.txt)
 	rm -rf $(COV_DIR)/annotated
