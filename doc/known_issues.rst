@@ -52,11 +52,12 @@ Unit cell counts                                Only snz_cxs_egress (both builds
                                                 build run, are not done, so the layout plan of make pnr is open.
 make pnr, hold and the gate-level check         Not built or run. No fast-corner or hold figure, no placement or routing,
                                                 and no Icarus run of a netlist from X.
-Coverage                                        make coverage is built but has run only on part of the suite (the ingress,
-                                                egress, packer and unpacker unit tests and 38 small-build top-level runs):
-                                                97.4 % of lines, 97.0 % of branches and 107 of 131 cover point bins. The
-                                                tests added since then have not been run with coverage, the full target
-                                                has not been run, and coverage is not part of CI.
+Coverage                                        make coverage has not run whole on the present tree. Its last full run
+                                                gave 98.1 % of lines and 97.9 % of branches, and the coverage tests of
+                                                section 12.7 then reached every one of the 131 bins in the small build.
+                                                The large build's data predate a renamed bin, and the coverage tests have
+                                                not run in the large build (section 12.7). CI now reports coverage from
+                                                its own instrumented runs, and has not been run since that change.
 Formal depth                                    The packer proof is bounded to 6 clocks, the unpacker order proof to 9 and
                                                 the unpacker tail proof to 13 (make formal). The other five proofs are
                                                 unbounded. The packer proof uses a model of the ingress queue views,

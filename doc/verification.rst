@@ -587,31 +587,36 @@ and freed counts held back) and checks that it is flagged.
 ``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052, slang
 and Yosys, and then runs ``make -k -j$JOBS`` on lint, elaboration, the unit
 tests, the top-level tests of both builds and the proofs, followed by
-``make mutants``.
+``make mutants`` and ``make coverage-report COV_DIR=build``. It sets
+``COVERAGE=1``, so the unit and top-level testbenches are built instrumented
+once and the coverage report is read from the data files of the same test
+runs. The top-level mutants start from these builds and are instrumented too.
 ``JOBS`` defaults to the number of cores and is passed down to every script.
 Each step uses it as follows:
 
-=====================  ==================================================================
-Step                   Parallel work
-=====================  ==================================================================
-``make lint``          One Verilator and one slang run per build.
-``make elab``          One Yosys run per build. The hierarchy is kept, and each distinct
-                       module netlist is checked once (identical instances, such as the
-                       four receive streams of the large build, share one check). A
-                       Verilator run of the RTL alone then fails on a combinational loop
-                       across module ports (``UNOPTFLAT``), which the per-module checks
-                       cannot see.
-``scripts/run_top.sh`` Builds the top-level testbench once per build with ``-j $JOBS`` and
-                       runs its tests ``JOBS`` at a time. Verilator writes into a fresh
-                       folder, and only the generated files that differ are copied into
-                       the object folder, so make recompiles only what changed.
-``scripts/run_unit.sh`` Builds each unit testbench with ``-j $JOBS``.
-``make mutants``       ``JOBS / 2`` mutants at a time, two compile jobs each, the
-                       top-level ones first. A top-level mutant starts from the object
-                       folder of the product's own top build, so a one-line change
-                       recompiles about two of the split C++ files instead of all of
-                       them.
-=====================  ==================================================================
+=========================  ==================================================================
+Step                       Parallel work
+=========================  ==================================================================
+``make lint``              One Verilator and one slang run per build.
+``make elab``              One Yosys run per build. The hierarchy is kept, and each distinct
+                           module netlist is checked once (identical instances, such as the
+                           four receive streams of the large build, share one check). A
+                           Verilator run of the RTL alone then fails on a combinational loop
+                           across module ports (``UNOPTFLAT``), which the per-module checks
+                           cannot see.
+``scripts/run_top.sh``     Builds the top-level testbench once per build with ``-j $JOBS`` and
+                           runs its tests ``JOBS`` at a time. Verilator writes into a fresh
+                           folder, and only the generated files that differ are copied into
+                           the object folder, so make recompiles only what changed.
+``scripts/run_unit.sh``    Builds each unit testbench with ``-j $JOBS``.
+``make coverage-report``   One job, which merges the data files of the test runs and reads
+                           them.
+``make mutants``           ``JOBS / 2`` mutants at a time, two compile jobs each, the
+                           top-level ones first. A top-level mutant starts from the object
+                           folder of the product's own top build, so a one-line change
+                           recompiles about two of the split C++ files instead of all of
+                           them.
+=========================  ==================================================================
 
 The elaboration checks were shown to fail on planted faults in a scratch
 copy of the RTL of the small build: a latch (``always_latch``), a loop inside
@@ -647,48 +652,87 @@ proofs and 1,462 s in all. The machine also carried one synthesis run at the
 time. A run of the same tree restricted to two cores (``JOBS=2`` under
 ``taskset -c 0,1``, the other cores carrying one synthesis run) passed in
 4,179 s, of which lint, elaboration, tests and proofs took 2,406 s and the
-mutants, one at a time, the rest.
+mutants, one at a time, the rest. Both runs were made before the builds were
+instrumented.
+
+The cost of the instrumentation was measured with ``JOBS=2`` on the same
+shared machine, whose load average was 14 to 25 on eight cores. The
+instrumented figures come from the run of ``make coverage JOBS=2`` in section
+12.7. The plain small build was made by ``scripts/run_top.sh small``, the
+step of ``make top-small``, and ten of its tests were then run by hand with
+the plusargs and seeds of ``make test``. The results are listed below.
+
+=========================================================  ======================  ======================
+Run                                                        Instrumented            Plain
+=========================================================  ======================  ======================
+Small top-level build from scratch, wall time              7.0 min                 7.5 min (419 s CPU)
+Generated C++ of the small top-level testbench             67.3 MB, 180 files      55.5 MB, 140 files
+Ten small top-level tests, CPU time                        142.6 s                 131.8 s
+Small top-level tests, 84 runs, wall time                  10.4 min (757 s CPU)    Not run
+Large top-level build from scratch, wall time              25.0 min                Not run
+Large top-level tests, 79 runs, wall time                  16.5 min (1,473 s CPU)  Not run
+Unit builds and tests, 13 runs of ``run_unit.sh``          11.7 min                Not run
+=========================================================  ======================  ======================
+
+The ten tests were ``bringup``, ``saturate64``, ``mixed_len``,
+``flit_errors_1e3``, ``parity_data``, ``reg_reset``,
+``health_lane_errors_active``, ``target1``, ``egr_deact`` and ``far_reset``,
+seed 1. Instrumented they took 8 % more CPU time, with single tests between
+18 % less and 41 % more, so the load accounts for much of the spread. The
+build times differ by less than the noise of the machine, although the
+instrumented C++ is 21 % larger. Taking 21 % as a bound on every build and
+test step, and about one minute for the report, the two CI runs above would
+take about 1,830 s with ``JOBS=8`` and 5,120 s with ``JOBS=2``. This is the
+estimate on which CI was changed. A full ``.ci/run`` with instrumented
+builds has not been run.
 
 12.7 Coverage
 =============
 
 ``make coverage`` runs every test of ``make test`` on builds instrumented
 with ``--coverage-line`` (unit and top level) and ``--coverage-user`` (top
-level), merges the data files with ``verilator_coverage``, writes annotated
-sources to ``build/coverage/annotated`` and reads the merged file with
-``scripts/coverage_report.py``. The target fails when the RTL's lines or
-branches are below 90 %, when a cover point bin is never hit, when a line of
-the data file cannot be read, or when an exclusion matches nothing. Every
-exclusion is a line of ``dv/coverage/exclusions.txt`` with its file, its
-lines and its reason. The instrumented builds are separate from those of
-``make test``, and ``make coverage`` is not part of CI.
+level) in ``build/coverage``, and then ``make coverage-report``. The report
+target merges the data files that the unit and top-level runs left in
+``COV_DIR`` with ``verilator_coverage``, writes annotated sources to
+``COV_DIR/annotated`` and reads the merged file with
+``scripts/coverage_report.py``. It fails when the RTL's lines or branches are
+below 90 %, when a cover point bin is never hit, when a line of the data file
+cannot be read, or when an exclusion matches nothing. Every exclusion is a
+line of ``dv/coverage/exclusions.txt`` with its file, its lines and its
+reason. The file holds no exclusion, because both figures are above the
+target without one. CI runs its unit and top-level
+tests with ``COVERAGE=1`` and reads their data files with ``make
+coverage-report COV_DIR=build``, so each testbench is built once (section
+12.6).
 
 The covergroups are in ``dv/tb/snz_tb_cov.svh`` and run when the testbench
 is given ``+COVER``. They sample the CXS interfaces, the lane monitors, the
 ingress packets on their way to the reference model, the PHY impairments,
 and the inputs of the register block (link state, port states, cont_mode and
 the counter events), which are the values that LINK_STATUS, PORT_STATUS and
-the counters show. The cover points are listed below.
+the counters show. A core reset returns the link and every port to their
+first state without a transition, so the states taken before it are
+forgotten. The cover points are listed below.
 
 ===================  ==================================================================
 Covergroup           Bins
 ===================  ==================================================================
 ``cg_corner``        A credit arriving in ACTIVATE (CXSCRDGNT at an egress port in
-                     ACTIVATE), a NAK while the far transmitter replays a window that
-                     wraps the sequence number, a lane stuck while its direction
-                     replays, a packet open over three or more flits while its far pool
-                     is full and the far egress is in continuous-data mode, and
-                     DEACTIVATE with flits in flight (a CXS flit at an ingress port in
-                     DEACTIVATE, or an egress port entering DEACTIVATE with slots of its
-                     stream still on the link).
+                     ACTIVATE), a NAK while the far transmitter replays a range that
+                     crosses sequence number 255 to 0, a lane stuck while its
+                     direction replays, a packet open over three or more link flits
+                     while its far pool is full and the far egress is in
+                     continuous-data mode, and DEACTIVATE with flits in flight (a CXS
+                     flit at an ingress port in DEACTIVATE, or an egress port entering
+                     DEACTIVATE with slots of its stream still on the link).
 ``cg_link``          Each of the nine link states, and the transitions of training,
                      retrain, link down and disable.
 ``cg_port``          Each activation state and each of the four transitions, for
                      ingress and egress ports.
 ``cg_race``          The requests that meet on a port, from section 2.7: grants in
-                     ACTIVATE and DEACTIVATE, grants with a flit or a return, a request
-                     withdrawn in ACTIVATE, a grant with CXSACTIVEACK rising, a flit in
-                     DEACTIVATE, and a return with a flit.
+                     ACTIVATE and DEACTIVATE, grants with a flit or a return, a port
+                     reset of an ingress in ACTIVATE, a grant with CXSACTIVEACK
+                     rising, a flit in DEACTIVATE, and a return with a flit.
 ``cg_error``         Each counter event of the receive and transmit link layers, the
                      ingress and egress ports, and the fatal error.
 ``cg_parity``        A check bit in error on each checked DUT input.
@@ -700,31 +744,86 @@ Covergroup           Bins
 ``cg_replay``        Flits replayed in one replay, from one to the full window.
 ===================  ==================================================================
 
-``make coverage`` has not yet run to its end. The steps of the target were
-run on part of the tests: the unit tests of the ingress, egress, packer and
-unpacker in both builds, and 38 of the 42 top-level runs of the small build,
-all of which passed. The large top-level build was not run. Verilator's line
-points name the source lines of each block, and those lines are counted. The
-merged figures are listed below.
+Two bins were reshaped because the specification cannot reach them as
+first written. A stream stops short of its far pool by less than one
+32-slot group (section 12.3), so a far pool counts as full within 31 slots
+of its size. The handshake has no path from ACTIVATE back to STOP (section
+2.4.6), so the ingress takes that step only by a port reset, and the bin
+that was a request withdrawn in ACTIVATE is the port reset of an ingress in
+ACTIVATE.
 
-==================================  ==================  =========
-Figure                              Measured            Target
-==================================  ==================  =========
-RTL lines                           1,247 of 1,280      90 %
-                                    (97.4 %)
-RTL branches                        605 of 624          90 %
-                                    (97.0 %)
-Cover point bins hit                107 of 131          every bin
-==================================  ==================  =========
+The tests below reach the bins that no other test reached. They are listed
+in ``dv/tests/cov_tests.txt`` and run in ``make test`` like every other
+top-level test.
 
-The bins never hit in that run are the continuous-data packet over three
-flits with the far pool full, the NAK in a replay that wraps the sequence
-number, the parity and placement errors and both fatal errors, every check
-bit except CXSACTIVEREQCHK (whose one-clock skew ``act_races`` drives), the
-link down from PRBS, a flit and a return in DEACTIVATE at an ingress, a
-request withdrawn in ACTIVATE, and replays of 1 to 7 and of 128 flits. The
-largest groups of uncovered lines are in ``snz_link_fsm`` (13) and
-``snz_link_regs`` (7).
+=====================  ============================================================  ============
+Test                   Stimulus and purpose                                          Builds
+=====================  ============================================================  ============
+cov_replay_len         A 16-byte packet and then four 64-byte packets on an idle     large, small
+                       link, the first data flit of each burst corrupted, so the
+                       whole burst is replayed once. Then every flit from die B
+                       corrupted under saturation from A with REPLAY_TIMEOUT 300,
+                       until the replay timer sends the whole window of
+                       RETRY_DEPTH flits. REPLAY_TIMEOUTS equals the replays seen
+cov_prbs_down          PRBS_CLOCKS 6,000 and TRAIN_TIMEOUT 3,000 on die A, so the    large, small
+                       PRBS step ends in LINK_DOWN 3,000 clocks (within 40) after
+                       it starts and LINK_DOWNS counts it. Then the reset values,
+                       link up and traffic
+cov_act_reset          An upstream requests while the PHY is not ready, the port     large, small
+                       waits in ACTIVATE, and a quarantine_clear resets it with its
+                       upstream. STOP afterwards, then link up and traffic
+cov_fatal              Every lane A->B delayed by a bit offset, so that the PHY      large, small
+                       flip of a received word lands on a chosen bit. A data flit
+                       of 14 slots gets slot count 15 and a good CRC (the other
+                       flipped bits solved over zlib's CRC). Die B takes the link
+                       down, sets the fatal cause in IRQ_STATUS (die A does not)
+                       and counts LINK_DOWNS. Link up again, traffic, losses
+                       counted
+cov_cont_full          Continuous-data mode, 512-byte packets, every far egress      large, small
+                       granting nothing until each far pool is within 31 slots of
+                       full, then full grants. No gap inside a group
+cov_return_flit        Eight flits of die A ingress 0 sent with a CXSCRDRTN while    large, small
+                       the upstream holds another credit. No control error, and
+                       the port reaches STOP with every credit back
+=====================  ============================================================  ============
+
+``make coverage JOBS=2`` was run once in full, in 4,244 s on the shared
+eight-core machine. It built the unit testbenches and the large top-level
+testbench before the coverage tests and the two reshaped bins were added,
+and the small top-level testbench after, so the coverage tests ran in the
+small build only. Of its 184 runs 182 passed. ``cov_act_reset`` and
+``cov_return_flit`` failed on faults of their own stimulus (an upstream that
+obeyed CXSDEACTHINT and never requested, and one that never held a spare
+credit). Both were fixed, and the six coverage tests were run again with
+their seeds in an instrumented small build of the fixed tree, where they
+passed. ``make coverage-report`` over the data of the full run, with those
+six reruns in place of its own coverage-test runs, gives the second column
+below.
+
+==================================  ==================  ==================  =========
+Figure                              make coverage       With the reruns     Target
+==================================  ==================  ==================  =========
+RTL lines                           1,307 of 1,332      1,307 of 1,332      90 %
+                                    (98.1 %)            (98.1 %)
+RTL branches                        650 of 664          650 of 664          90 %
+                                    (97.9 %)            (97.9 %)
+Cover point bins hit                128 of 132          131 of 132          every bin
+==================================  ==================  ==================  =========
+
+The bin names number 132 because the data of the large build still carry
+``ing_request_withdrawn``, the name of the ACTIVATE bin before it was
+reshaped, which no run hit. Every bin of the present plan (131) is hit, and
+``make coverage`` fails only on that old name. It must be run again on the
+present tree, so that the large build is counted under the present names and
+runs the coverage tests. The full run also missed the packet over three
+link flits with the far pool full, the port reset in ACTIVATE and the return
+with a flit, which the reruns reached. Both fatal errors and the link down from
+PRBS were reached only by the coverage tests of the full run. The coverage tests add no RTL line or branch to those
+of the other tests.
+
+The 25 uncovered RTL lines are in ``snz_link_fsm`` (14), ``snz_lane_rx`` (4),
+``snz_cxs_egress`` (2), ``snz_lane_align`` (2), ``snz_link_regs`` (2) and
+``snz_cxs_ingress_activation`` (1). They have not been examined.
 
 12.8 Formal proofs
 ==================

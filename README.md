@@ -67,7 +67,7 @@ one per core (`make test JOBS=2`).
 | `make test` | Unit and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
 | `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
-| `make coverage` | Every test of `make test` on instrumented builds: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt` |
+| `make coverage` | Every test of `make test` on instrumented builds in `build/coverage`, then `make coverage-report`: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt`. CI runs its tests instrumented and calls `make coverage-report COV_DIR=build` |
 | `make regress` | Every top-level test with seeds 1 to 10 on both builds |
 | `make model` | Rumur runs of the two protocol models |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
