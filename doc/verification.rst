@@ -798,28 +798,32 @@ credit). Both were fixed, and the six coverage tests were run again with
 their seeds in an instrumented small build of the fixed tree, where they
 passed. ``make coverage-report`` over the data of the full run, with those
 six reruns in place of its own coverage-test runs, gives the second column
-below.
+below. The large top-level testbench was then built again from the fixed
+tree, instrumented, and all 85 of its runs were made, all of which passed.
+The third column is ``make coverage-report`` over the unit runs of the full
+run, the large runs of that rerun and the small runs of the second column.
 
-==================================  ==================  ==================  =========
-Figure                              make coverage       With the reruns     Target
-==================================  ==================  ==================  =========
-RTL lines                           1,307 of 1,332      1,307 of 1,332      90 %
-                                    (98.1 %)            (98.1 %)
-RTL branches                        650 of 664          650 of 664          90 %
-                                    (97.9 %)            (97.9 %)
-Cover point bins hit                128 of 132          131 of 132          every bin
-==================================  ==================  ==================  =========
+==================================  ================  ================  ================  =========
+Figure                              make coverage     Small reruns      Large rerun       Target
+==================================  ================  ================  ================  =========
+RTL lines                           1,307 of 1,332    1,307 of 1,332    1,307 of 1,332    90 %
+                                    (98.1 %)          (98.1 %)          (98.1 %)
+RTL branches                        650 of 664        650 of 664        651 of 664        90 %
+                                    (97.9 %)          (97.9 %)          (98.0 %)
+Cover point bins hit                128 of 132        131 of 132        131 of 131        every bin
+==================================  ================  ================  ================  =========
 
-The bin names number 132 because the data of the large build still carry
-``ing_request_withdrawn``, the name of the ACTIVATE bin before it was
-reshaped, which no run hit. Every bin of the present plan (131) is hit, and
-``make coverage`` fails only on that old name. It must be run again on the
-present tree, so that the large build is counted under the present names and
-runs the coverage tests. The full run also missed the packet over three
-link flits with the far pool full, the port reset in ACTIVATE and the return
-with a flit, which the reruns reached. Both fatal errors and the link down from
-PRBS were reached only by the coverage tests of the full run. The coverage tests add no RTL line or branch to those
-of the other tests.
+The first two columns count 132 bin names because the large data of the
+full run still carry ``ing_request_withdrawn``, the name of the ACTIVATE bin
+before it was reshaped, which no run hit. The full run also missed the
+packet over three link flits with the far pool full, the port reset in
+ACTIVATE and the return with a flit, which the reruns reached. Both fatal
+errors and the link down from PRBS were reached only by the coverage tests.
+The coverage tests add no RTL line to those of the other tests. The runs of
+the third column come from three states of the testbench, which differ only
+in the changes above (the small runs other than the coverage tests counted a
+far pool as full only at its last slot), and ``make coverage`` has not yet
+run on the present tree in one piece.
 
 The 25 uncovered RTL lines are in ``snz_link_fsm`` (14), ``snz_lane_rx`` (4),
 ``snz_cxs_egress`` (2), ``snz_lane_align`` (2), ``snz_link_regs`` (2) and
