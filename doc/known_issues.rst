@@ -61,11 +61,10 @@ Gate-level netlist test                         make gate-test has not run to it
                                                 was stopped there because the 23 GB machine, shared with other jobs, was
                                                 running out of memory. The reset check from X (make gate-reset) passed on
                                                 the same netlist. The large-build netlist has not been simulated.
-Coverage                                        make coverage is built but has run only on part of the suite (the ingress,
-                                                egress, packer and unpacker unit tests and 38 small-build top-level runs):
-                                                97.4 % of lines, 97.0 % of branches and 107 of 131 cover point bins. The
-                                                tests added since then have not been run with coverage, the full target
-                                                has not been run, and coverage is not part of CI.
+Coverage                                        make coverage has not run on the present tree in one piece. Its last full
+                                                run and reruns of the changed tests give 98.1 % of lines, 98.0 % of
+                                                branches and all 131 bins (section 12.7). CI now reports coverage from its
+                                                own instrumented runs, and has not been run since that change.
 Formal depth                                    The packer proof is bounded to 6 clocks, the unpacker order proof to 9 and
                                                 the unpacker tail proof to 13 (make formal). The other five proofs are
                                                 unbounded. The packer proof uses a model of the ingress queue views,
