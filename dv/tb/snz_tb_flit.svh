@@ -538,12 +538,12 @@ class snz_tb_lane_monitor;
     if (!corrupt_now) ack_good = f.ack;
     ahead  = f.ack - ack_tx;
     unsent = partner.next_seq - 8'd1 - f.ack;
-    snz_tb_log::check(ahead < 128,
+    snz_tb_log::check(ahead <= cfg.retry_depth,
                       $sformatf("%s: acknowledge went back from %0d to %0d", name, ack_tx, f.ack));
     snz_tb_log::check(unsent <= cfg.retry_depth,
                       $sformatf("%s: acknowledge %0d for a flit not sent (next %0d)",
                                 name, f.ack, partner.next_seq));
-    if (ahead != 0 && ahead < 128 && partner.store[f.ack] != null) begin
+    if (ahead != 0 && ahead <= cfg.retry_depth && partner.store[f.ack] != null) begin
       longint loop;
       loop = snz_tb_cycle + rx_offset() - partner.t_sent[f.ack];
       loop_count++;
