@@ -102,13 +102,31 @@ module snz_packer
   logic                 fresh_nxt;
   logic [NUM_PORTS-1:0] in_group_r;
   logic [NUM_PORTS-1:0] in_group_nxt;
-  logic [NUM_PORTS-1:0] port_fresh;
 
-  always_comb begin
+  // ---------------------------------------------------------------------------
+  // Turn state decoded per port
+  // ---------------------------------------------------------------------------
+  // Whether each port starts a fresh turn and which ports are ahead of it are
+  // registered from the next turn state, so the current port never fans out
+  // through the deficits and the position network. The continuing flag is an
+  // inverted copy of the fresh flag for the deficit arithmetic. It keeps the
+  // load on the fresh flag light, and the inversion stops synthesis from merging
+  // the two flops.
+  logic [NUM_PORTS-1:0]                port_fresh_r;
+  logic [NUM_PORTS-1:0]                port_fresh_nxt;
+  logic [NUM_PORTS-1:0]                port_continuing_r;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_r;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_nxt;
+
+  function automatic logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_of(logic [PORT_W-1:0] cur);
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_fresh[p] = (cur_r != PORT_W'(p)) || fresh_r;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        ahead[p][q] = (PORT_W'(q) - cur) < (PORT_W'(p) - cur);
+      end
     end
-  end
+    return ahead;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pipeline state
@@ -201,7 +219,8 @@ module snz_packer
         .i_rst_n      (i_rst_n),
         .i_link_active(i_link_active),
         .i_quantum    (i_quantum[p]),
-        .i_fresh      (port_fresh[p]),
+        .i_fresh      (port_fresh_r[p]),
+        .i_continuing (port_continuing_r[p]),
         .i_active     (active[p]),
         .i_done       (done[p]),
         .i_stop       (stop[p]),
@@ -233,7 +252,6 @@ module snz_packer
   // Ports are served in round-robin order from the current port. A port starts
   // where the runs of the ports ahead of it end, so its position is the sum of
   // their limits, and it is reached only while that sum is below 14.
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]         ahead;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][FULL:0] ahead_onehot;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][FULL:1] ahead_th;
   logic [NUM_PORTS-1:0][       FULL:1]         pos_th;
@@ -242,9 +260,8 @@ module snz_packer
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int q = 0; q < NUM_PORTS; q++) begin
-        ahead[p][q] = (PORT_W'(q) - cur_r) < (PORT_W'(p) - cur_r);
-        ahead_onehot[p][q] = keep_onehot(stop[q], ahead[p][q]);
-        ahead_th[p][q] = stop_th[q] & {FULL{ahead[p][q]}};
+        ahead_onehot[p][q] = keep_onehot(stop[q], ahead_r[p][q]);
+        ahead_th[p][q] = stop_th[q] & {FULL{ahead_r[p][q]}};
       end
     end
   end
@@ -316,6 +333,11 @@ module snz_packer
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
+      port_fresh_nxt[p] = (cur_nxt != PORT_W'(p)) || fresh_nxt;
+    end
+    ahead_nxt = ahead_of(cur_nxt);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
       in_group_nxt[p] = |(take_onehot[p] &{~slot_end[p], in_group_r[p]});
     end
   end
@@ -340,13 +362,19 @@ module snz_packer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_active) begin
-      cur_r      <= '0;
-      fresh_r    <= 1'b1;
-      in_group_r <= '0;
+      cur_r             <= '0;
+      fresh_r           <= 1'b1;
+      in_group_r        <= '0;
+      port_fresh_r      <= '1;
+      port_continuing_r <= '0;
+      ahead_r           <= ahead_of('0);
     end else if (fire) begin
-      cur_r      <= cur_nxt;
-      fresh_r    <= fresh_nxt;
-      in_group_r <= in_group_nxt;
+      cur_r             <= cur_nxt;
+      fresh_r           <= fresh_nxt;
+      in_group_r        <= in_group_nxt;
+      port_fresh_r      <= port_fresh_nxt;
+      port_continuing_r <= ~port_fresh_nxt;
+      ahead_r           <= ahead_nxt;
     end
   end
 
@@ -481,6 +509,10 @@ module snz_packer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_link_active |=> (o_q_take[p] == '0));
 
+    snz_port_fresh_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_fresh_r[p] == ((cur_r != PORT_W'(p)) || fresh_r));
+
     snz_group_only_current_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_group_r[p] |-> ((cur_r == PORT_W'(p)) && !fresh_r));
@@ -493,6 +525,10 @@ module snz_packer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_group_r[p] && i_link_active |-> head_grp_valid[p]);
   end
+
+  snz_turn_decode_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ahead_r == ahead_of(cur_r)) && (port_continuing_r == ~port_fresh_r));
 
   snz_slot_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,6 +16,7 @@ module snz_packer_deficit
 
     // Turn of this port in the current selection
     input logic                   i_fresh,
+    input logic                   i_continuing,
     input logic                   i_active,
     input logic                   i_done,
     input logic [PAYLOAD_SLOTS:0] i_stop,
@@ -117,9 +118,9 @@ module snz_packer_deficit
   // wait for the take.
   assign forfeit        = i_done && (|(i_stop & start_above));
 
-  assign start          = i_fresh ? plus_one : deficit;
-  assign start_plus_one = i_fresh ? plus_two : plus_one;
-  assign start_plus_two = i_fresh ? plus_three : plus_two;
+  assign start          = i_continuing ? deficit : plus_one;
+  assign start_plus_one = i_continuing ? plus_one : plus_two;
+  assign start_plus_two = i_continuing ? plus_two : plus_three;
   assign held_plus_one  = base_r + quantum;
 
   always_comb begin
@@ -184,6 +185,9 @@ module snz_packer_deficit
   snz_deficit_in_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deficit <= LIMIT) && (deficit >= -LIMIT));
+
+  snz_deficit_fresh_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_continuing == !i_fresh);
 
   snz_deficit_take_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
