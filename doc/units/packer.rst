@@ -21,7 +21,11 @@ order. Sums saturate at 14, so they are associative, and each port position is
 formed by two levels of one-hot by thermometer sums instead of a walk over the
 ports. No adder lies between the queue head and the takes. Credit and deficit are
 each kept as a base minus the take of the last clock, so the take only lands in
-registers, and every base carries its own thermometer.
+registers, and every base carries its own thermometer. The turn state is also
+kept decoded per port. Whether each port starts a fresh turn, and which ports
+are ahead of it in round-robin order, are registered from the next turn state
+in the same clock as the current port itself, so the current port drives no
+logic in the selection.
 
 The take of every port leaves the unit from a register (``take_r``) and pops
 the ingress queue at the end of the next clock. No combinational path crosses
@@ -155,13 +159,15 @@ the credit, and freed counts are ignored while the link is inactive.
 7.2.3.4 Deficits
 ----------------
 
-The deficit is kept as a base and the take of the last clock, and the base plus
-one and two quanta are kept beside it. The base and the base plus one quantum
-carry thermometers over offsets 0 to 28, so the deficit above each group start
-offset is a shift of a register by the last take, for a continuing turn and for
-a fresh turn alike. The binary values are updated by adders from registers only,
-and the new thermometers are formed for every candidate before the late choice
-between them. A changed quantum takes effect one clock later.
+The deficit of the last clock (its level) is registered together with
+thermometers over offsets 0 to 28 of the level and of the level plus one and
+two quanta. The late decisions of a clock land only in small registers: the
+take, whether the port began a fresh turn and whether it forfeited. In the
+next clock these select one of the thermometers and shift it by the take, so
+the deficit above each group start offset is a select of registers, for a
+continuing turn and for a fresh turn alike. The new level is formed from
+registers only, by subtracting the take and adding the quantum ahead of the
+thermometers. A changed quantum takes effect one clock later.
 
 7.2.3.5 Pipeline and handshake
 ------------------------------
@@ -199,21 +205,33 @@ The state of the unit is listed below. Every control register is reset by
    * - ``fresh_r``
      - 1
      - The current port starts a new turn in the next flit
+   * - ``port_fresh_r[p]``
+     - 1
+     - Port ``p`` starts a fresh turn in the next flit
+   * - ``ahead_r[p][q]``
+     - 1
+     - Port ``q`` is served before port ``p`` in the next flit
    * - ``in_group_r[p]``
      - 1
      - Head of port ``p`` continues a started group
    * - ``take_r[p]``, ``flight_r[p]``
      - 4, 15 one-hot
      - Take in flight of port ``p``, driven on ``o_q_take[p]``
-   * - ``base_r``, ``plus_one_r``, ``plus_two_r`` (per port)
+   * - ``level_r``, ``level_plus_one_r`` (per port)
      - 11 each, signed
-     - Deficit base, and the base plus one and two quanta
-   * - ``base_above_r``, ``plus_one_above_r`` (per port)
+     - Deficit of the last clock, and the same plus one quantum
+   * - ``level_above_r``, ``plus_one_above_r``, ``plus_two_above_r`` (per port)
      - 29 each
-     - Thermometers of the deficit base and of the base plus one quantum
+     - Thermometers of the level and of the level plus one and two quanta
+   * - ``quantum_above_r`` (per port)
+     - 15
+     - Thermometer of the quantum, read after a forfeit
    * - ``spent_r`` (per port)
      - 15, one-hot
-     - Take of the last clock, still to be subtracted from the deficit base
+     - Take of the last clock, still to be subtracted from the level
+   * - ``added_r``, ``forfeit_r`` (per port)
+     - 1, 1
+     - The port began a fresh turn in the last clock, or forfeited its deficit
    * - ``base_r``, ``base_th_r`` (per stream)
      - 11, 59
      - Credit base and its thermometer
@@ -254,6 +272,9 @@ The concurrent assertions below are placed at the end of the modules.
    * - ``snz_no_take_idle_a``, ``snz_no_flight_idle_a``
      - No take is chosen while the link is inactive, and none is driven in the
        clock after
+   * - ``snz_port_fresh_a``, ``snz_turn_decode_a``
+     - The registered fresh flags and the ahead matrix match the current port
+       and ``fresh_r``
    * - ``snz_group_only_current_a``
      - Only the current, continuing port can be inside a group
    * - ``snz_group_rest_goes_a``, ``snz_group_rest_queued_a``
@@ -281,7 +302,7 @@ The concurrent assertions below are placed at the end of the modules.
    * - ``snz_credit_no_take_idle_a``
      - No take while the link is inactive
    * - ``snz_deficit_base_th_a``, ``snz_deficit_quanta_a``
-     - The deficit thermometer and the quanta kept beside the base match the base
+     - The thermometers and the quantum sum kept beside the level match the level
    * - ``snz_deficit_in_range_a``
      - The deficit stays within plus or minus 256 slots
 

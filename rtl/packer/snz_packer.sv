@@ -108,13 +108,9 @@ module snz_packer
   // ---------------------------------------------------------------------------
   // Whether each port starts a fresh turn and which ports are ahead of it are
   // registered from the next turn state, so the current port never fans out
-  // through the deficits and the position network. The continuing flag is an
-  // inverted copy of the fresh flag for the deficit arithmetic. It keeps the
-  // load on the fresh flag light, and the inversion stops synthesis from merging
-  // the two flops.
+  // through the deficits and the position network.
   logic [NUM_PORTS-1:0]                port_fresh_r;
   logic [NUM_PORTS-1:0]                port_fresh_nxt;
-  logic [NUM_PORTS-1:0]                port_continuing_r;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_r;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_nxt;
 
@@ -164,9 +160,13 @@ module snz_packer
   // ---------------------------------------------------------------------------
   // The take leaves from a register and pops the queue one clock later, so
   // the queue views still hold the slots of the last take. Each view is
-  // shifted by that take, selected by its one-hot copy.
+  // shifted by that take, selected by its one-hot copy. The slot data, which
+  // only goes to the selection stage, has its own inverted copy of the select,
+  // so the control bits of the window see a light load. The inversion stops
+  // synthesis from merging the two copies.
   logic     [NUM_PORTS-1:0][       TAKE_W-1:0] take_r;
   logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_r;
+  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_data_n_r;
   slot_t    [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_slots;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_valid;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_whole;
@@ -175,9 +175,9 @@ module snz_packer
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      head_slots[p]     = '0;
       head_valid[p]     = '0;
       head_whole[p]     = '0;
+      group_end[p]      = '0;
       head_grp_valid[p] = 1'b0;
       head_grp_len[p]   = '0;
       for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
@@ -185,9 +185,22 @@ module snz_packer
           head_grp_valid[p] |= i_q_grp_valid[p][k];
           head_grp_len[p]   |= i_q_grp_len[p][k];
           for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
-            head_slots[p][j] |= i_q_slots[p][k+j];
             head_valid[p][j] |= i_q_avail[p][k+j+1];
             head_whole[p][j] |= i_q_avail[p][k+j+MAX_GROUP_SLOTS];
+            group_end[p][j]  |= i_q_slots[p][k+j].tag.group_end;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      head_slots[p] = '0;
+      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+        if (!flight_data_n_r[p][k]) begin
+          for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
+            head_slots[p][j] |= i_q_slots[p][k+j];
           end
         end
       end
@@ -195,10 +208,6 @@ module snz_packer
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    for (genvar j = 0; j < PAYLOAD_SLOTS; j++) begin : g_end
-      assign group_end[p][j] = head_slots[p][j].tag.group_end;
-    end
-
     snz_packer_credit #(
         .CREDIT_N(CREDIT_N)
     ) u_credit (
@@ -220,7 +229,6 @@ module snz_packer
         .i_link_active(i_link_active),
         .i_quantum    (i_quantum[p]),
         .i_fresh      (port_fresh_r[p]),
-        .i_continuing (port_continuing_r[p]),
         .i_active     (active[p]),
         .i_done       (done[p]),
         .i_stop       (stop[p]),
@@ -352,11 +360,13 @@ module snz_packer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_active) begin
-      take_r   <= '0;
-      flight_r <= {NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
+      take_r          <= '0;
+      flight_r        <= {NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
+      flight_data_n_r <= ~{NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
     end else begin
-      take_r   <= take;
-      flight_r <= take_onehot;
+      take_r          <= take;
+      flight_r        <= take_onehot;
+      flight_data_n_r <= ~take_onehot;
     end
   end
 
@@ -366,14 +376,12 @@ module snz_packer
       fresh_r           <= 1'b1;
       in_group_r        <= '0;
       port_fresh_r      <= '1;
-      port_continuing_r <= '0;
       ahead_r           <= ahead_of('0);
     end else if (fire) begin
       cur_r             <= cur_nxt;
       fresh_r           <= fresh_nxt;
       in_group_r        <= in_group_nxt;
       port_fresh_r      <= port_fresh_nxt;
-      port_continuing_r <= ~port_fresh_nxt;
       ahead_r           <= ahead_nxt;
     end
   end
@@ -528,7 +536,10 @@ module snz_packer
 
   snz_turn_decode_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ahead_r == ahead_of(cur_r)) && (port_continuing_r == ~port_fresh_r));
+    ahead_r == ahead_of(cur_r));
+
+  snz_flight_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_data_n_r == ~flight_r);
 
   snz_slot_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,7 +16,6 @@ module snz_packer_deficit
 
     // Turn of this port in the current selection
     input logic                   i_fresh,
-    input logic                   i_continuing,
     input logic                   i_active,
     input logic                   i_done,
     input logic [PAYLOAD_SLOTS:0] i_stop,
@@ -62,108 +61,97 @@ module snz_packer_deficit
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  // The deficit is kept as base - spent, with spent the take of the last clock,
-  // so the late take lands only in a register. The base plus one and plus two
-  // quanta are kept beside it for fresh turns, and the base and base plus one
-  // quantum carry their own thermometers, so no adder lies between a register
-  // and a compare.
-  logic signed [      SUM_W-1:0] base_r;
-  logic signed [      SUM_W-1:0] base_nxt;
-  logic signed [      SUM_W-1:0] plus_one_r;
-  logic signed [      SUM_W-1:0] plus_one_nxt;
-  logic signed [      SUM_W-1:0] plus_two_r;
-  logic signed [      SUM_W-1:0] plus_two_nxt;
-  logic        [     BASE_N-1:0] base_above_r;
+  // The deficit of the last clock is registered with its thermometers for no,
+  // one and two quanta added. The decisions of the last clock (the take, the
+  // quantum of a fresh turn and the forfeit) land in three small registers and
+  // are applied by selects in the next clock, so the late take never reaches
+  // an adder or a wide register.
+  logic signed [      SUM_W-1:0] level_r;
+  logic signed [      SUM_W-1:0] level_plus_one_r;
+  logic        [     BASE_N-1:0] level_above_r;
   logic        [     BASE_N-1:0] plus_one_above_r;
+  logic        [     BASE_N-1:0] plus_two_above_r;
+  logic        [PAYLOAD_SLOTS:0] quantum_above_r;
   logic        [PAYLOAD_SLOTS:0] spent_r;
+  logic                          added_r;
+  logic                          forfeit_r;
 
   // ---------------------------------------------------------------------------
   // Deficit above each offset
   // ---------------------------------------------------------------------------
-  logic        [PAYLOAD_SLOTS:0] deficit_above;
-  logic        [PAYLOAD_SLOTS:0] plus_one_above;
-  logic        [PAYLOAD_SLOTS:0] start_above;
+  // The base is the last level, with the quantum added when the port began a
+  // fresh turn in the last clock. A fresh turn in this clock reads the base plus
+  // one quantum, and a forfeit in the last clock clears the base and its take.
+  // The fresh flag selects last, so it drives one multiplexer.
+  logic [PAYLOAD_SLOTS:0] level_shifted;
+  logic [PAYLOAD_SLOTS:0] plus_one_shifted;
+  logic [PAYLOAD_SLOTS:0] plus_two_shifted;
+  logic [PAYLOAD_SLOTS:0] held_above;
+  logic [PAYLOAD_SLOTS:0] fresh_above;
+  logic [PAYLOAD_SLOTS:0] start_above;
 
-  assign deficit_above  = above_after(base_above_r, spent_r);
-  assign plus_one_above = above_after(plus_one_above_r, spent_r);
-  assign start_above    = i_fresh ? plus_one_above : deficit_above;
-  assign o_above        = start_above[PAYLOAD_SLOTS-1:0];
+  assign level_shifted    = above_after(level_above_r, spent_r);
+  assign plus_one_shifted = above_after(plus_one_above_r, spent_r);
+  assign plus_two_shifted = above_after(plus_two_above_r, spent_r);
+  assign held_above       = forfeit_r ? '0 : (added_r ? plus_one_shifted : level_shifted);
+  assign fresh_above      = forfeit_r ? quantum_above_r : (added_r ? plus_two_shifted : plus_one_shifted);
+  assign start_above      = i_fresh ? fresh_above : held_above;
+  assign o_above          = start_above[PAYLOAD_SLOTS-1:0];
 
   // ---------------------------------------------------------------------------
-  // Next deficit
+  // Next level
   // ---------------------------------------------------------------------------
   // A port that ends its turn keeps a negative deficit and forfeits a positive
-  // one, so a port without eligible data cannot save up a burst.
-  logic signed [ SUM_W-1:0] quantum;
-  logic signed [ SUM_W-1:0] spent;
-  logic signed [ SUM_W-1:0] deficit;
-  logic signed [ SUM_W-1:0] plus_one;
-  logic signed [ SUM_W-1:0] plus_two;
-  logic signed [ SUM_W-1:0] plus_three;
-  logic                     forfeit;
-  logic signed [ SUM_W-1:0] start;
-  logic signed [ SUM_W-1:0] start_plus_one;
-  logic signed [ SUM_W-1:0] start_plus_two;
-  logic signed [ SUM_W-1:0] held_plus_one;
-  logic        [BASE_N-1:0] base_above_nxt;
-  logic        [BASE_N-1:0] plus_one_above_nxt;
+  // one, so a port without eligible data cannot save up a burst. A port that
+  // ends its turn took exactly its limit, so the check does not wait for the
+  // take.
+  logic signed [SUM_W-1:0] quantum;
+  logic signed [SUM_W-1:0] spent;
+  logic signed [SUM_W-1:0] deficit;
+  logic signed [SUM_W-1:0] deficit_plus_one;
+  logic signed [SUM_W-1:0] deficit_plus_two;
+  logic                    forfeit;
+  logic        [BASE_N-1:0] quantum_above;
 
-  assign quantum        = $signed({{(SUM_W - QUANTUM_W) {1'b0}}, i_quantum});
-  assign spent          = $signed({{(SUM_W - TAKE_W) {1'b0}}, onehot_count(spent_r)});
-  assign deficit        = base_r - spent;
-  assign plus_one       = plus_one_r - spent;
-  assign plus_two       = plus_two_r - spent;
-  assign plus_three     = plus_two_r + quantum - spent;
-  // A port that ends its turn took exactly its limit, so the check does not
-  // wait for the take.
-  assign forfeit        = i_done && (|(i_stop & start_above));
-
-  assign start          = i_continuing ? deficit : plus_one;
-  assign start_plus_one = i_continuing ? plus_one : plus_two;
-  assign start_plus_two = i_continuing ? plus_two : plus_three;
-  assign held_plus_one  = base_r + quantum;
-
-  always_comb begin
-    base_nxt     = base_r;
-    plus_one_nxt = held_plus_one;
-    plus_two_nxt = base_r + (quantum <<< 1);
-    if (i_active) begin
-      base_nxt     = start;
-      plus_one_nxt = start_plus_one;
-      plus_two_nxt = start_plus_two;
-    end
-  end
-
-  // Thermometers of every candidate are formed ahead of the late choice
-  always_comb begin
-    base_above_nxt     = i_active ? above_th(start) : base_above_r;
-    plus_one_above_nxt = i_active ? above_th(start_plus_one) : above_th(held_plus_one);
-  end
+  assign quantum          = $signed({{(SUM_W - QUANTUM_W) {1'b0}}, i_quantum});
+  assign spent            = $signed({{(SUM_W - TAKE_W) {1'b0}}, onehot_count(spent_r)});
+  assign deficit          = forfeit_r ? '0 : (added_r ? level_plus_one_r : level_r) - spent;
+  assign deficit_plus_one = deficit + quantum;
+  assign deficit_plus_two = deficit + (quantum <<< 1);
+  assign quantum_above    = above_th(quantum);
+  assign forfeit          = i_done && (|(i_stop & start_above));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      base_r           <= '0;
-      plus_one_r       <= '0;
-      plus_two_r       <= '0;
-      base_above_r     <= '0;
+      level_r          <= '0;
+      level_plus_one_r <= '0;
+      level_above_r    <= '0;
       plus_one_above_r <= '0;
+      plus_two_above_r <= '0;
+      quantum_above_r  <= '0;
       spent_r          <= TAKE_ONE;
-    end else if (!i_link_active || (i_active && forfeit)) begin
-      base_r           <= '0;
-      plus_one_r       <= quantum;
-      plus_two_r       <= quantum <<< 1;
-      base_above_r     <= '0;
-      plus_one_above_r <= above_th(quantum);
+      added_r          <= 1'b0;
+      forfeit_r        <= 1'b0;
+    end else if (!i_link_active) begin
+      level_r          <= '0;
+      level_plus_one_r <= quantum;
+      level_above_r    <= '0;
+      plus_one_above_r <= quantum_above;
+      plus_two_above_r <= above_th(quantum <<< 1);
+      quantum_above_r  <= quantum_above[PAYLOAD_SLOTS:0];
       spent_r          <= TAKE_ONE;
+      added_r          <= 1'b0;
+      forfeit_r        <= 1'b0;
     end else begin
-      base_r           <= base_nxt;
-      plus_one_r       <= plus_one_nxt;
-      plus_two_r       <= plus_two_nxt;
-      base_above_r     <= base_above_nxt;
-      plus_one_above_r <= plus_one_above_nxt;
-      if (i_active) begin
-        spent_r <= i_take_onehot;
-      end
+      level_r          <= deficit;
+      level_plus_one_r <= deficit_plus_one;
+      level_above_r    <= above_th(deficit);
+      plus_one_above_r <= above_th(deficit_plus_one);
+      plus_two_above_r <= above_th(deficit_plus_two);
+      quantum_above_r  <= quantum_above[PAYLOAD_SLOTS:0];
+      spent_r          <= i_take_onehot;
+      added_r          <= i_active && i_fresh;
+      forfeit_r        <= forfeit;
     end
   end
 
@@ -173,21 +161,20 @@ module snz_packer_deficit
 `ifndef SYNTHESIS
   snz_deficit_base_th_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_link_active |-> (base_above_r == above_th(
-      base_r
+    i_link_active |-> (level_above_r == above_th(
+      level_r
   )));
 
   snz_deficit_quanta_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_active && $stable(
       i_quantum
-  ) |-> (plus_one_r == base_r + quantum) && (plus_two_r == base_r + (quantum <<< 1)));
+  ) |-> (level_plus_one_r == level_r + quantum)
+        && (plus_one_above_r == above_th(level_r + quantum))
+        && (plus_two_above_r == above_th(level_r + (quantum <<< 1))));
 
   snz_deficit_in_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deficit <= LIMIT) && (deficit >= -LIMIT));
-
-  snz_deficit_fresh_copy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_continuing == !i_fresh);
 
   snz_deficit_take_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
