@@ -27,11 +27,11 @@ The targets and sign-off steps that are not met are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-600 MHz: packer and ingress                     The take now leaves the packer from a register and every queue output
-                                                leaves the ingress from a flop. make synth-unit UNIT=snz_packer
-                                                synthesized 204,493 cells, but its timing run had not finished when the
-                                                results were written, and snz_cxs_ingress has not been synthesized since
-                                                the change. The packer grew from 120,289 cells.
+600 MHz: packer                                 make synth-unit UNIT=snz_packer fails the clock by 102.5 ps (total
+                                                -3,436.3 ps, 68 endpoints), timed by a short script because the flow's
+                                                timing run had not finished. The worst path runs from a deficit
+                                                register through the run selection to the slot count of the selection
+                                                stage. Two further steps are named in section 11 and not yet made.
 600 MHz: link_tx exception paths                Both listed boundary exceptions of snz_link_tx miss their budgets in make
                                                 synth-unit UNIT=snz_link_tx: i_retrain to o_local_nak_sent by 133.1 ps
                                                 (budget 417 ps) and i_far to o_pay_ready by 115.0 ps (budget 667 ps).

@@ -236,19 +236,21 @@ were given with ``UNIT_PARAMS``, for example ``UNIT_PARAMS="CXS_DATA_W 256
 CXS_CNTL_W 14"`` for the egress. The first egress run was made before the
 target became hierarchical.
 
-==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
-Module              Build  Target                                      Worst     Total     Cells   Flops   Area     Macros  Time
-                                                                       slack     negative                  (um2)            (s)
+==================  =====  ==========================================  ========  ========  =======  ======  =======  ======  ====
+Module              Build  Target                                      Worst     Total     Cells    Flops   Area     Macros  Time
+                                                                       slack     negative                   (um2)            (s)
                                                                        (ps)      (ps)
-==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
-``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0   5,534   1,208    857.2       0   186
+==================  =====  ==========================================  ========  ========  =======  ======  =======  ======  ====
+``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0    5,534   1,208    857.2       0   186
                            (flat)
-``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0   2,798     616    436.3       0    93
+``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0    2,798     616    436.3       0    93
                            with the small parameters
-``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``          124.2       0.0  13,562   2,082   1862.2       0   945
-``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1  44,446   8,467  29840.8       8   688
-``snz_link_rx``     Large  ``make synth-unit UNIT=snz_link_rx``           147.9       0.0  43,400   8,531   7295.2       0   387
-==================  =====  ==========================================  ========  ========  ======  ======  =======  ======  ====
+``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``          124.2       0.0   13,562   2,082   1862.2       0   945
+``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``          -133.1    -248.1   44,446   8,467  29840.8       8   688
+``snz_link_rx``     Large  ``make synth-unit UNIT=snz_link_rx``           147.9       0.0   43,400   8,531   7295.2       0   387
+``snz_packer``      Large  ``make synth-unit UNIT=snz_packer``,          -102.5   -3436.3  211,171  12,768  25767.5       0     -
+                           timed by a short script (see below)
+==================  =====  ==========================================  ========  ========  =======  ======  =======  ======  ====
 
 The link manager meets every unit budget with its outputs registered. Its
 worst path runs from the link enable register to the configuration output
@@ -270,6 +272,30 @@ is the listed exception from ``i_str_count`` through the run selection to
 output has 142.5 ps of slack against the 250 ps unit budget. The worst
 register-to-register slack is 927.3 ps (large) and 1016.4 ps (small).
 
+The packer fails the clock by 102.5 ps on 68 endpoints. Its flow timing run
+(``syn/sta.tcl``) had not finished when these results were written, so its
+row was timed by a short OpenROAD script on the netlist of the same run. The
+script reads the ASAP7 slow-corner (RVT, SS) libraries, the synthesized
+database and its constraints, leaves out paths from ``i_rst_n`` as the flow
+does, and calls ``report_wns``, ``report_tns`` and ``report_checks``. The
+cell, flip-flop and area counts come from the same script, counted as the
+flow counts them. The run took about 26 minutes of synthesis on the loaded
+machine and about 9 minutes of timing, and no run time is given in the
+table. The five worst endpoints are listed below. Every one starts at
+``added_r`` of the deficit of port 1.
+
+==============================  ========  ==========================================================
+Endpoint                        Slack     Path
+                                (ps)
+==============================  ========  ==========================================================
+``s1_count_r[1]``               -102.5    ``added_r`` through the deficit select, the run limit of
+                                          port 1, the position network and the slot count
+``s1_len_r[8]``                  -99.3    The same to the run length of port 2
+``s1_len_r[10]``                 -93.4    The same to the run length of port 2
+``s1_count_r[2]``                -91.7    The same to the slot count
+``in_group_r[2]``                -91.7    The same to the group flag of port 2
+==============================  ========  ==========================================================
+
 The cell counts of the other units were not measured on the present RTL. The
 table below gives the state of each, and the figures of earlier RTL where
 they exist (flat runs with 30 % port delays, so their slack does not apply to
@@ -283,8 +309,10 @@ Module                 State
 ``snz_link_tx``        Large in the table above. Small: not run.
 ``snz_link_rx``        Large in the table above, every output from a register. Small: not run.
 ``snz_link_mgr``       Large in the table above. Small: not run.
-``snz_packer``         Large: synthesis gave 204,493 cells, its timing run had not finished.
-                       Earlier RTL, large: 120,289 cells, -506.6 ps.
+``snz_packer``         Large in the table above. Small: not run. The RTL before the registered
+                       turn decode and the deferred deficit update, large: 204,493 cells,
+                       -256.7 ps, -84,380.9 ps total. Earlier RTL, large: 120,289 cells,
+                       -506.6 ps.
 ``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
 =====================  ===========================================================================
 
@@ -342,12 +370,26 @@ the transmit link layer on its two listed exceptions, whose budgets are too
 tight for the logic behind them. Neither was fixed in the time given: the NAK
 sent flag can be formed from the registered tick and link state alone, and the
 ready needs its window comparison precomputed a clock ahead for both the
-acknowledged and the unacknowledged case. On earlier RTL the packer
-failed from the ingress queue count through its run selection to the take
-count ``o_q_take`` (-506.6 ps with 30 % port delays). Under the unit budgets
-of section 11.3.2 that path fails by construction until the take leaves the
-packer from a register, which is the open item of section 11.4, and the loop
-through the ingress queue has been timed in no run.
+acknowledged and the unacknowledged case.
+
+The packer fails on the selection path from its own registers through the
+deficit select, the run limit, the position network and the take to the
+selection stage (-102.5 ps). The run of the RTL before the present structure
+failed by 256.7 ps from the current port through the same logic to a deficit
+register, because the current port fanned out
+through a buffer chain of about 350 ps to the fresh flags of every deficit
+and to the round-robin order of the position network, and the take fanned out
+again to every deficit register. The fresh flags and the order are now
+registered per port, and a deficit keeps only the take, the fresh turn and the
+forfeit of a clock in small registers. The worst path now starts at
+``added_r``, which reaches the selects of the deficit through a chain of
+four buffers and an inverter (about 210 ps), and ends in the binary slot
+count and run lengths of the selection stage, about 370 ps after the position
+network. Neither step was run. The count and the lengths can be registered
+as the one-hot and thermometer codes that the network already forms and
+converted in the crossbar stage, which has slack, and ``added_r`` can be
+applied to the thermometers a clock earlier or duplicated. The loop through
+the ingress queue has been timed in no run.
 
 11.8 Not run
 ============

@@ -388,14 +388,17 @@ The fill measured with seed 1 is given below.
 
 Every path of the selection starts at a register of the packer or at a queue
 output, which is a flop in the ingress, and ends at a register of the packer.
-The longest runs from ``flight_r`` through the view select, the run limit, the
-position network and the take to ``take_r``, ``in_group_r`` and the credit and
-deficit registers. The take then reaches the ingress from ``take_r`` and lands
-only in the queue's next-state logic, so the loop through both units is broken
-into two register-to-register paths.
+The longest runs from the deficit registers through the deficit select, the run
+limit, the position network and the take to the selection stage, ``take_r``,
+``in_group_r`` and the small decision registers of the credit and the deficit.
+The take then reaches the ingress from ``take_r`` and lands only in the
+queue's next-state logic, so the loop through both units is broken into two
+register-to-register paths.
 
-The slack of the unit alone at 600 MHz with this structure
-(``make synth-unit UNIT=snz_packer``) has not been measured yet.
+The unit alone (``make synth-unit UNIT=snz_packer``, large build) fails
+600 MHz by 102.5 ps at the slow corner. The failing endpoints are the slot
+count and run lengths of the selection stage and the group flags, reached from
+``added_r`` of a deficit. The figures are given in the synthesis chapter.
 
 7.2.8 Limits
 ============
