@@ -29,7 +29,7 @@ Item                                            Reason
 ==============================================  ==========================================================================
 600 MHz: packer                                 make synth-unit UNIT=snz_packer fails the clock by 102.5 ps (total
                                                 -3,436.3 ps, 68 endpoints), timed by a short script because the flow's
-                                                timing run had not finished. The worst path runs from a deficit
+                                                timing run was stopped unfinished. The worst path runs from a deficit
                                                 register through the run selection to the slot count of the selection
                                                 stage. Two further steps are named in section 11 and not yet made.
 600 MHz: link_tx exception paths                Both listed boundary exceptions of snz_link_tx miss their budgets in make

@@ -273,8 +273,8 @@ output has 142.5 ps of slack against the 250 ps unit budget. The worst
 register-to-register slack is 927.3 ps (large) and 1016.4 ps (small).
 
 The packer fails the clock by 102.5 ps on 68 endpoints. Its flow timing run
-(``syn/sta.tcl``) had not finished when these results were written, so its
-row was timed by a short OpenROAD script on the netlist of the same run. The
+(``syn/sta.tcl``) was stopped unfinished after 17 minutes, so its row was
+timed by a short OpenROAD script on the netlist of the same run. The
 script reads the ASAP7 slow-corner (RVT, SS) libraries, the synthesized
 database and its constraints, leaves out paths from ``i_rst_n`` as the flow
 does, and calls ``report_wns``, ``report_tns`` and ``report_checks``. The
