@@ -106,7 +106,7 @@ exceptions have their own budgets. The figures below come from
 | `snz_link_mgr` | +124.2 ps | 13,562 | 0 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
 | `snz_link_tx` | -133.1 ps (two listed exceptions) | 44,446 | 8 |
-| `snz_packer` | timing not finished | 204,493 | 0 |
+| `snz_packer` | -102.5 ps (netlist timed by a short script) | 211,171 | 0 |
 
 The ingress, lane and unpacker units, and every small-build unit but the
 egress (+150.5 ps, 2,798 cells), have no figures from the present RTL, and
