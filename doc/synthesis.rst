@@ -387,8 +387,8 @@ four buffers and an inverter (about 210 ps), and ends in the binary slot
 count and run lengths of the selection stage, about 370 ps after the position
 network. Neither step was run. The count and the lengths can be registered
 as the one-hot and thermometer codes that the network already forms and
-converted in the crossbar stage, which has slack, and ``added_r`` can be
-applied to the thermometers a clock earlier or duplicated. The loop through
+converted in the crossbar stage, which has slack, and the load of
+``added_r`` can be split over copies of the register. The loop through
 the ingress queue has been timed in no run.
 
 11.8 Not run
