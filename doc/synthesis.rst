@@ -376,20 +376,21 @@ The packer fails on the selection path from its own registers through the
 deficit select, the run limit, the position network and the take to the
 selection stage (-102.5 ps). The run of the RTL before the present structure
 failed by 256.7 ps from the current port through the same logic to a deficit
-register, because the current port fanned out
-through a buffer chain of about 350 ps to the fresh flags of every deficit
-and to the round-robin order of the position network, and the take fanned out
-again to every deficit register. The fresh flags and the order are now
-registered per port, and a deficit keeps only the take, the fresh turn and the
-forfeit of a clock in small registers. The worst path now starts at
-``added_r``, which reaches the selects of the deficit through a chain of
-four buffers and an inverter (about 210 ps), and ends in the binary slot
-count and run lengths of the selection stage, about 370 ps after the position
-network. Neither step was run. The count and the lengths can be registered
-as the one-hot and thermometer codes that the network already forms and
-converted in the crossbar stage, which has slack, and the load of
-``added_r`` can be split over copies of the register. The loop through
-the ingress queue has been timed in no run.
+register. The current port fanned out through a buffer chain of about 350 ps
+to the fresh flags of every deficit and to the round-robin order of the
+position network, and the take fanned out again to every deficit register.
+The fresh flags and the order are now registered per port, and a deficit keeps
+only the take, the fresh turn and the forfeit of a clock in small registers.
+
+The worst path now starts at ``added_r``, which reaches the selects of the
+deficit through a chain of four buffers and an inverter (about 210 ps), and
+ends in the binary slot count and run lengths of the selection stage, about
+370 ps after the position network. Two steps remain, and neither has been
+made. The count and the lengths can be registered as the one-hot and
+thermometer codes that the network already forms and converted in the
+crossbar stage, which has slack. The load of ``added_r`` can be split over
+copies of the register. The loop through the ingress queue has been timed in
+no run.
 
 11.8 Not run
 ============
