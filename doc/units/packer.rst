@@ -35,7 +35,9 @@ the slots of that take, which is the take in flight. The ingress therefore
 presents 28 slots, a thermometer of its count, and the head group length for
 each of the 15 possible takes in flight. The packer shifts every view by its own
 take in flight, selected by a one-hot copy (``flight_r``), so the selection
-sees exactly the queue that the take will leave behind. A port can take on
+sees exactly the queue that the take will leave behind. The slot data, which
+goes only to the selection stage, is shifted by an inverted copy
+(``flight_data_n_r``), so the control bits of the view see a light load. A port can take on
 consecutive clocks, up to 14 slots in every clock.
 
 The unit is built from the modules below.
@@ -214,9 +216,10 @@ The state of the unit is listed below. Every control register is reset by
    * - ``in_group_r[p]``
      - 1
      - Head of port ``p`` continues a started group
-   * - ``take_r[p]``, ``flight_r[p]``
-     - 4, 15 one-hot
-     - Take in flight of port ``p``, driven on ``o_q_take[p]``
+   * - ``take_r[p]``, ``flight_r[p]``, ``flight_data_n_r[p]``
+     - 4, 15 one-hot, 15
+     - Take in flight of port ``p``, driven on ``o_q_take[p]``, its one-hot
+       copy and the inverse of that copy
    * - ``level_r``, ``level_plus_one_r`` (per port)
      - 11 each, signed
      - Deficit of the last clock, and the same plus one quantum
@@ -267,8 +270,9 @@ The concurrent assertions below are placed at the end of the modules.
      - A new take ends on a slot that the shifted view shows as queued
    * - ``snz_take_within_flit_a``
      - A take never exceeds 14
-   * - ``snz_flight_onehot_a``
-     - The one-hot copy of the take in flight is one-hot and equals it
+   * - ``snz_flight_onehot_a``, ``snz_flight_copy_a``
+     - The one-hot copy of the take in flight is one-hot and equals it, and the
+       inverted copy is its inverse
    * - ``snz_no_take_idle_a``, ``snz_no_flight_idle_a``
      - No take is chosen while the link is inactive, and none is driven in the
        clock after
