@@ -105,12 +105,12 @@ module snz_packer_deficit
   // one, so a port without eligible data cannot save up a burst. A port that
   // ends its turn took exactly its limit, so the check does not wait for the
   // take.
-  logic signed [SUM_W-1:0] quantum;
-  logic signed [SUM_W-1:0] spent;
-  logic signed [SUM_W-1:0] deficit;
-  logic signed [SUM_W-1:0] deficit_plus_one;
-  logic signed [SUM_W-1:0] deficit_plus_two;
-  logic                    forfeit;
+  logic signed [ SUM_W-1:0] quantum;
+  logic signed [ SUM_W-1:0] spent;
+  logic signed [ SUM_W-1:0] deficit;
+  logic signed [ SUM_W-1:0] deficit_plus_one;
+  logic signed [ SUM_W-1:0] deficit_plus_two;
+  logic                     forfeit;
   logic        [BASE_N-1:0] quantum_above;
 
   assign quantum          = $signed({{(SUM_W - QUANTUM_W) {1'b0}}, i_quantum});
