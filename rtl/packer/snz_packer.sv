@@ -102,13 +102,27 @@ module snz_packer
   logic                 fresh_nxt;
   logic [NUM_PORTS-1:0] in_group_r;
   logic [NUM_PORTS-1:0] in_group_nxt;
-  logic [NUM_PORTS-1:0] port_fresh;
 
-  always_comb begin
+  // ---------------------------------------------------------------------------
+  // Turn state decoded per port
+  // ---------------------------------------------------------------------------
+  // Whether each port starts a fresh turn and which ports are ahead of it are
+  // registered from the next turn state, so the current port never fans out
+  // through the deficits and the position network.
+  logic [NUM_PORTS-1:0]                port_fresh_r;
+  logic [NUM_PORTS-1:0]                port_fresh_nxt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_r;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_nxt;
+
+  function automatic logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_of(logic [PORT_W-1:0] cur);
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_fresh[p] = (cur_r != PORT_W'(p)) || fresh_r;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        ahead[p][q] = (PORT_W'(q) - cur) < (PORT_W'(p) - cur);
+      end
     end
-  end
+    return ahead;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pipeline state
@@ -146,9 +160,13 @@ module snz_packer
   // ---------------------------------------------------------------------------
   // The take leaves from a register and pops the queue one clock later, so
   // the queue views still hold the slots of the last take. Each view is
-  // shifted by that take, selected by its one-hot copy.
+  // shifted by that take, selected by its one-hot copy. The slot data, which
+  // only goes to the selection stage, has its own inverted copy of the select,
+  // so the control bits of the window see a light load. The inversion stops
+  // synthesis from merging the two copies.
   logic     [NUM_PORTS-1:0][       TAKE_W-1:0] take_r;
   logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_r;
+  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_data_n_r;
   slot_t    [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_slots;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_valid;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_whole;
@@ -157,9 +175,9 @@ module snz_packer
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      head_slots[p]     = '0;
       head_valid[p]     = '0;
       head_whole[p]     = '0;
+      group_end[p]      = '0;
       head_grp_valid[p] = 1'b0;
       head_grp_len[p]   = '0;
       for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
@@ -167,9 +185,22 @@ module snz_packer
           head_grp_valid[p] |= i_q_grp_valid[p][k];
           head_grp_len[p]   |= i_q_grp_len[p][k];
           for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
-            head_slots[p][j] |= i_q_slots[p][k+j];
             head_valid[p][j] |= i_q_avail[p][k+j+1];
             head_whole[p][j] |= i_q_avail[p][k+j+MAX_GROUP_SLOTS];
+            group_end[p][j]  |= i_q_slots[p][k+j].tag.group_end;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      head_slots[p] = '0;
+      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+        if (!flight_data_n_r[p][k]) begin
+          for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
+            head_slots[p][j] |= i_q_slots[p][k+j];
           end
         end
       end
@@ -177,10 +208,6 @@ module snz_packer
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    for (genvar j = 0; j < PAYLOAD_SLOTS; j++) begin : g_end
-      assign group_end[p][j] = head_slots[p][j].tag.group_end;
-    end
-
     snz_packer_credit #(
         .CREDIT_N(CREDIT_N)
     ) u_credit (
@@ -201,7 +228,7 @@ module snz_packer
         .i_rst_n      (i_rst_n),
         .i_link_active(i_link_active),
         .i_quantum    (i_quantum[p]),
-        .i_fresh      (port_fresh[p]),
+        .i_fresh      (port_fresh_r[p]),
         .i_active     (active[p]),
         .i_done       (done[p]),
         .i_stop       (stop[p]),
@@ -233,7 +260,6 @@ module snz_packer
   // Ports are served in round-robin order from the current port. A port starts
   // where the runs of the ports ahead of it end, so its position is the sum of
   // their limits, and it is reached only while that sum is below 14.
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]         ahead;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][FULL:0] ahead_onehot;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][FULL:1] ahead_th;
   logic [NUM_PORTS-1:0][       FULL:1]         pos_th;
@@ -242,9 +268,8 @@ module snz_packer
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int q = 0; q < NUM_PORTS; q++) begin
-        ahead[p][q] = (PORT_W'(q) - cur_r) < (PORT_W'(p) - cur_r);
-        ahead_onehot[p][q] = keep_onehot(stop[q], ahead[p][q]);
-        ahead_th[p][q] = stop_th[q] & {FULL{ahead[p][q]}};
+        ahead_onehot[p][q] = keep_onehot(stop[q], ahead_r[p][q]);
+        ahead_th[p][q] = stop_th[q] & {FULL{ahead_r[p][q]}};
       end
     end
   end
@@ -316,6 +341,11 @@ module snz_packer
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
+      port_fresh_nxt[p] = (cur_nxt != PORT_W'(p)) || fresh_nxt;
+    end
+    ahead_nxt = ahead_of(cur_nxt);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
       in_group_nxt[p] = |(take_onehot[p] &{~slot_end[p], in_group_r[p]});
     end
   end
@@ -330,23 +360,29 @@ module snz_packer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_active) begin
-      take_r   <= '0;
-      flight_r <= {NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
+      take_r          <= '0;
+      flight_r        <= {NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
+      flight_data_n_r <= ~{NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
     end else begin
-      take_r   <= take;
-      flight_r <= take_onehot;
+      take_r          <= take;
+      flight_r        <= take_onehot;
+      flight_data_n_r <= ~take_onehot;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_active) begin
-      cur_r      <= '0;
-      fresh_r    <= 1'b1;
-      in_group_r <= '0;
+      cur_r             <= '0;
+      fresh_r           <= 1'b1;
+      in_group_r        <= '0;
+      port_fresh_r      <= '1;
+      ahead_r           <= ahead_of('0);
     end else if (fire) begin
-      cur_r      <= cur_nxt;
-      fresh_r    <= fresh_nxt;
-      in_group_r <= in_group_nxt;
+      cur_r             <= cur_nxt;
+      fresh_r           <= fresh_nxt;
+      in_group_r        <= in_group_nxt;
+      port_fresh_r      <= port_fresh_nxt;
+      ahead_r           <= ahead_nxt;
     end
   end
 
@@ -481,6 +517,10 @@ module snz_packer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_link_active |=> (o_q_take[p] == '0));
 
+    snz_port_fresh_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_fresh_r[p] == ((cur_r != PORT_W'(p)) || fresh_r));
+
     snz_group_only_current_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_group_r[p] |-> ((cur_r == PORT_W'(p)) && !fresh_r));
@@ -493,6 +533,13 @@ module snz_packer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_group_r[p] && i_link_active |-> head_grp_valid[p]);
   end
+
+  snz_turn_decode_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_r == ahead_of(cur_r));
+
+  snz_flight_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_data_n_r == ~flight_r);
 
   snz_slot_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -110,7 +110,7 @@ exceptions have their own budgets. The figures below come from
 | `snz_link_mgr` | +124.2 ps | 13,562 | 0 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
 | `snz_link_tx` | +41.6 ps | 50,020 | 8 |
-| `snz_packer` | timing not finished | 204,493 | 0 |
+| `snz_packer` | -102.5 ps (netlist timed by a short script) | 211,171 | 0 |
 
 The ingress, lane and unpacker units, and every small-build unit but the
 egress (+150.5 ps, 2,798 cells) and the transmit link layer (+44.7 ps,
