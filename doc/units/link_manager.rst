@@ -46,7 +46,9 @@ LINK_DOWN       OFF          64 clocks have passed
 Where two lane modes are given, the first is the transmit mode and the
 second the receive mode. ``o_link_up`` is high in CREDIT_INIT, ACTIVE and
 RETRAIN. ``o_link_active``
-is high in ACTIVE and RETRAIN, and ``o_retrain`` in RETRAIN. ``o_credit_init``
+is high in ACTIVE and RETRAIN, and ``o_retrain`` in RETRAIN. ``o_tx_retrain``
+stops the transmit link layer during the part of RETRAIN given in section
+5.4. ``o_credit_init``
 is a one-clock pulse in the first clock of ACTIVE after CREDIT_INIT, with the
 far pool sizes on ``o_far_pool``. It never follows RETRAIN.
 
@@ -158,13 +160,28 @@ The retrain runs four steps: the request, which keeps the lanes in DATA until
 both sides agree, then PRBS, map exchange and alignment with the lane modes
 of the matching training states. It returns to ACTIVE without credit
 initialization. Sequence numbers, the retry buffer and the credits are kept,
-because ``o_link_up`` stays high. ``o_retrain`` stops the replay and NAK
-timers of the link layers and clears the pending NAK and the discard state.
-The replay that follows the retrain is reported as a replay without a
+because ``o_link_up`` stays high. ``o_retrain`` stops the NAK timer of the
+receive link layer and clears the pending NAK and the discard state.
+``o_tx_retrain`` stops the flits and the replay timer of the transmit link
+layer. The replay that follows the retrain is reported as a replay without a
 no-progress flag, so it starts a new count at 1. Each retrain toggles a
 round bit that both sides carry in their messages, so messages from an
 earlier round are ignored. When both sides request a retrain at once, both
 move to the same round and each accepts the other's messages.
+
+A receiver counts bad flits until its own side enters RETRAIN, so the far
+transmitter must keep sending flits until then. A side that enters RETRAIN
+by its own request raises ``o_retrain`` at once but keeps its transmit link
+layer running. It raises ``o_tx_retrain`` two clocks after it receives a
+RETRAIN message of the new round. A side that enters RETRAIN on the far
+side's message raises both in the same clock. Once ``o_tx_retrain`` is high,
+the lanes stay in DATA for at least 16 more clocks, so that the flits already
+in the link layer pipeline and the lane gearbox leave whole. The side's own
+part of the request step (the done flag of its RETRAIN message) is complete
+after these 16 clocks, and the step then ends by the rule of section 5.2.
+Neither side's lanes therefore carry anything but flits while the far
+receiver is ACTIVE, and the flits sent in the request step are accepted as
+usual or sent again by the replay that follows the retrain.
 
 5.5 Sideband messages
 =====================
@@ -203,7 +220,8 @@ Kind    Name          Rank  Payload
 0x05    CREDIT        5     Pool size in slots for streams 0 to 3, one
                             16-bit field each, 0 for absent streams
 0x06    CREDIT_ACK    6     None. Sent in ACTIVE, see section 5.2.
-0x07    RETRAIN       1     None. Starts a retrain round.
+0x07    RETRAIN       1     None. Starts a retrain round. Done means
+                            the sender's flits have stopped and drained.
 ======  ============  ====  ============================================
 
 A side starts each handshake with a new tag. A HELLO is accepted in
@@ -227,6 +245,8 @@ PRBS time            ``prbs_clocks``    Own part of the PRBS step, at
                                         least 64 clocks
 Link-down hold       64 clocks          Time in LINK_DOWN
 Map check            3 clocks           Start of the map check in ALIGN
+Flit drain           16 clocks          Lanes kept in DATA after the flits
+                                        stop, in the retrain request step
 ===================  =================  ===================================
 
 5.7 Register bridge

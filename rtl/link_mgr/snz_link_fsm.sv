@@ -47,6 +47,7 @@ module snz_link_fsm
   output logic                                 o_link_up,
   output logic                                 o_link_active,
   output logic                                 o_retrain,
+  output logic                                 o_tx_retrain,
   output logic                                 o_credit_init,
   output logic [MAX_STREAMS-1:0][FREED_W-1:0]  o_far_pool
 );
@@ -57,6 +58,8 @@ module snz_link_fsm
   localparam int unsigned PRBS_MIN     = 64;
   localparam int unsigned GROUPS       = (PHYS_LANES + 7) / 8;
   localparam int unsigned POOL_FIELD_W = 16;
+  localparam int unsigned DRAIN_CLOCKS = 16;
+  localparam int unsigned DRAIN_W      = $clog2(DRAIN_CLOCKS + 1);
 
   // ---------------------------------------------------------------------------
   // State
@@ -87,6 +90,8 @@ module snz_link_fsm
   logic                               link_up_r;
   logic                               link_active_r;
   logic                               retrain_r;
+  logic                               tx_retrain_r;
+  logic [DRAIN_W-1:0]                 drain_r;
   lane_mode_e                         tx_mode_r;
   lane_mode_e                         rx_mode_r;
 
@@ -102,6 +107,12 @@ module snz_link_fsm
   logic [LEVEL_W-1:0]        target;
   logic                      step_complete;
   logic                      timed_out;
+  logic                      far_in_round;
+  logic                      tx_drained;
+
+  // The far side has sent a message of this retrain round
+  assign far_in_round = (far_level_r >= msg_level(MSG_RETRAIN, 1'b0));
+  assign tx_drained   = (drain_r == DRAIN_W'(DRAIN_CLOCKS));
 
   always_comb begin
     my_kind    = MSG_NONE;
@@ -110,7 +121,7 @@ module snz_link_fsm
     unique case (step)
       LINK_HANDSHAKE: begin
         my_kind = (state_r == LINK_RETRAIN) ? MSG_RETRAIN : MSG_HELLO;
-        my_done = (state_r == LINK_RETRAIN) || far_tag_valid_r;
+        my_done = (state_r == LINK_RETRAIN) ? tx_drained : far_tag_valid_r;
       end
       LINK_PRBS: begin
         my_kind = MSG_PRBS;
@@ -533,6 +544,7 @@ module snz_link_fsm
   link_state_e step_after;
   lane_mode_e  tx_mode_nxt;
   lane_mode_e  rx_mode_nxt;
+  logic        tx_retrain_nxt;
 
   assign step_after = (state_nxt == LINK_RETRAIN) ? step_nxt : state_nxt;
 
@@ -563,6 +575,27 @@ module snz_link_fsm
   end
 
   // ---------------------------------------------------------------------------
+  // Transmit link layer hold
+  // ---------------------------------------------------------------------------
+  // The far receiver counts bad flits until it enters RETRAIN, so flits keep
+  // flowing in the request step until the far side is seen in the new round.
+  // The lanes then stay in DATA for DRAIN_CLOCKS, which covers the link
+  // layer and gearbox flits still on their way to the lanes.
+  assign tx_retrain_nxt = (state_nxt == LINK_RETRAIN)
+                       && (((state_r == LINK_ACTIVE) && retrain_in)
+                           || ((state_r == LINK_RETRAIN) && far_in_round));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+    end else if (!tx_retrain_r) begin
+      drain_r <= '0;
+    end else if (!tx_drained) begin
+      drain_r <= drain_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   // Decoded from the next state, so they change in the same clock as state_r
@@ -571,6 +604,7 @@ module snz_link_fsm
       link_up_r     <= 1'b0;
       link_active_r <= 1'b0;
       retrain_r     <= 1'b0;
+      tx_retrain_r  <= 1'b0;
       tx_mode_r     <= LANE_OFF;
       rx_mode_r     <= LANE_OFF;
     end else begin
@@ -578,6 +612,7 @@ module snz_link_fsm
                     || (state_nxt == LINK_RETRAIN);
       link_active_r <= (state_nxt == LINK_ACTIVE) || (state_nxt == LINK_RETRAIN);
       retrain_r     <= (state_nxt == LINK_RETRAIN);
+      tx_retrain_r  <= tx_retrain_nxt;
       tx_mode_r     <= tx_mode_nxt;
       rx_mode_r     <= rx_mode_nxt;
     end
@@ -587,6 +622,7 @@ module snz_link_fsm
   assign o_link_up     = link_up_r;
   assign o_link_active = link_active_r;
   assign o_retrain     = retrain_r;
+  assign o_tx_retrain  = tx_retrain_r;
   assign o_tx_mode     = tx_mode_r;
   assign o_rx_mode     = rx_mode_r;
   assign o_credit_init = credit_init_r;
@@ -699,6 +735,23 @@ module snz_link_fsm
 
   snz_fsm_prbs_check_in_prbs: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rx_mode == LANE_PRBS) |-> (step == LINK_PRBS));
+
+  // Flits stop only once the far side is in the round, and the lanes leave
+  // DATA only after the last flit has drained
+  snz_fsm_tx_retrain_far_in_round: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_retrain |-> (state_r == LINK_RETRAIN) && far_in_round);
+
+  snz_fsm_tx_retrain_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_RETRAIN) && far_in_round && (state_nxt == LINK_RETRAIN) |=> o_tx_retrain);
+
+  snz_fsm_tx_retrain_on_far_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_ACTIVE) && (state_nxt == LINK_RETRAIN) && retrain_in |=> o_tx_retrain);
+
+  snz_fsm_retrain_modes_after_drain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_RETRAIN) && (o_tx_mode != LANE_DATA) |-> o_tx_retrain && tx_drained);
+
+  snz_fsm_request_done_after_drain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == LINK_RETRAIN) && (step_r == LINK_HANDSHAKE) && my_done |-> tx_drained);
 `endif
 
 endmodule

@@ -51,6 +51,7 @@ module snz_link_mgr
   output logic                                 o_link_up,
   output logic                                 o_link_active,
   output logic                                 o_retrain,
+  output logic                                 o_tx_retrain,
   output logic                                 o_credit_init,
   output logic [MAX_STREAMS-1:0][FREED_W-1:0]  o_far_pool,
   output cfg_t                                 o_cfg,
@@ -213,6 +214,7 @@ module snz_link_mgr
     .o_link_up            (o_link_up),
     .o_link_active        (o_link_active),
     .o_retrain            (o_retrain),
+    .o_tx_retrain         (o_tx_retrain),
     .o_credit_init        (o_credit_init),
     .o_far_pool           (o_far_pool)
   );

@@ -110,6 +110,7 @@ module snz_d2d_top
   logic                                        link_up;
   logic                                        link_active;
   logic                                        retrain;
+  logic                                        tx_retrain;
   logic                                        credit_init;
   logic [MAX_STREAMS-1:0][FREED_W-1:0]         far_pool;
   cfg_t                                        cfg;
@@ -254,7 +255,7 @@ module snz_d2d_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_link_up        (link_up),
-    .i_retrain        (retrain),
+    .i_retrain        (tx_retrain),
     .i_replay_timeout (cfg.replay_timeout),
     .i_pay_valid      (pay_valid),
     .i_pay            (pay),
@@ -430,6 +431,7 @@ module snz_d2d_top
     .o_link_up         (link_up),
     .o_link_active     (link_active),
     .o_retrain         (retrain),
+    .o_tx_retrain      (tx_retrain),
     .o_credit_init     (credit_init),
     .o_far_pool        (far_pool),
     .o_cfg             (cfg),
