@@ -179,9 +179,9 @@ the lanes stay in DATA for at least 16 more clocks, so that the flits already
 in the link layer pipeline and the lane gearbox leave whole. The side's own
 part of the request step (the done flag of its RETRAIN message) is complete
 after these 16 clocks, and the step then ends by the rule of section 5.2.
-Neither side's lanes therefore carry anything but flits while the far
-receiver is ACTIVE, and the flits sent in the request step are accepted as
-usual or sent again by the replay that follows the retrain.
+Each receiver is therefore in RETRAIN before the far lanes stop carrying
+flits, and the flits sent in the request step are accepted as usual or sent
+again by the replay that follows the retrain.
 
 5.5 Sideband messages
 =====================
