@@ -213,7 +213,7 @@ Unit               Output                                         State
 ``lane``           None                                           ``o_rx_aligned`` and ``o_rx_prbs_fail`` are
                                                                   registered from their next state.
 ``link_mgr``       ``o_link_up``, ``o_link_active``,              Registered from the next state.
-                   ``o_retrain``
+                   ``o_retrain``, ``o_tx_retrain``
 ``link_mgr``       ``o_tx_mode``, ``o_rx_mode``                   Registered from the next state and step.
 ``link_mgr``       ``o_prdata``, ``o_pslverr``                    Loaded into their registers when the access
                                                                   ends.
@@ -235,33 +235,87 @@ lower. The run time is the wall time of synthesis and timing together on an
 8-core machine that was shared with other jobs at a load average near 100, so
 run times are not comparable between rows.
 
-The table lists every run of the present RTL. The small build's parameters
-were given with ``UNIT_PARAMS``, for example ``UNIT_PARAMS="CXS_DATA_W 256
-CXS_CNTL_W 14"`` for the egress. The first egress run was made before the
-target became hierarchical.
+The table lists the runs of the present RTL of each unit. Two rows are of
+older RTL: the full small build (``make synth-small``) was made before the
+latest changes to the packer, the link layers and the link manager, and the
+small link manager run before its transmit retrain output was added. The
+small build's parameters were given with ``UNIT_PARAMS``, for example
+``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The first large egress run was made before the target became
+hierarchical. Runs of the same RTL can differ by a few tens of picoseconds,
+because ABC is given the clock period but not the port budgets, so a path
+near its budget can land on either side of it (the egress rows show this).
 
-==================  =====  ==========================================  ========  ========  =======  ======  =======  ======  ====
-Module              Build  Target                                      Worst     Total     Cells    Flops   Area     Macros  Time
-                                                                       slack     negative                   (um2)            (s)
-                                                                       (ps)      (ps)
-==================  =====  ==========================================  ========  ========  =======  ======  =======  ======  ====
-``snz_cxs_egress``  Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8       0.0    5,534   1,208    857.2       0   186
-                           (flat)
-``snz_cxs_egress``  Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5       0.0    2,798     616    436.3       0    93
-                           with the small parameters
-``snz_link_mgr``    Large  ``make synth-unit UNIT=snz_link_mgr``          124.2       0.0   13,562   2,082   1862.2       0   945
-``snz_link_tx``     Large  ``make synth-unit UNIT=snz_link_tx``            41.6       0.0   50,020   8,472  30196.8       8   357
-``snz_link_tx``     Small  ``make synth-unit UNIT=snz_link_tx``            44.7       0.0   50,048   8,472  20304.5       8   306
-                           ``UNIT_PARAMS="RETRY_DEPTH 32"``
-``snz_link_rx``     Large  ``make synth-unit UNIT=snz_link_rx``           147.9       0.0   43,400   8,531   7295.2       0   387
-``snz_packer``      Large  ``make synth-unit UNIT=snz_packer``,          -102.5   -3436.3  211,171  12,768  25767.5       0     -
-                           timed by a short script (see below)
-==================  =====  ==========================================  ========  ========  =======  ======  =======  ======  ====
+===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
+Module               Build  Target                                      Worst     Total       Cells    Flops    Area      Macros  Time
+                                                                        slack     negative                      (um2)             (s)
+                                                                        (ps)      (ps)
+===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
+``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``       44.3         0.0  183,778   20,118   22876.1       0   2387
+@INGRESS_SMALL@
+``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8         0.0    5,534    1,208     857.2       0    186
+                            (flat)
+``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
+``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0    2,798      616     436.3       0     93
+                            with the small parameters
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,          -102.5     -3436.3  211,171   12,768   25767.5       0      -
+                            timed by a short script (see below)
+@PACKER_SMALL@
+``snz_unpacker``     Large  ``make synth-unit UNIT=snz_unpacker``           92.1         0.0  646,178   72,361  193482.8      72   8691
+@UNPACKER_SMALL@
+``snz_link_tx``      Large  ``make synth-unit UNIT=snz_link_tx``            41.6         0.0   50,020    8,472   30196.8       8    357
+``snz_link_tx``      Small  ``make synth-unit UNIT=snz_link_tx``            44.7         0.0   50,048    8,472   20304.5       8    306
+                            ``UNIT_PARAMS="RETRY_DEPTH 32"``
+``snz_link_rx``      Large  ``make synth-unit UNIT=snz_link_rx``           147.9         0.0   43,400    8,531    7295.2       0    387
+``snz_link_rx``      Small  ``make synth-unit UNIT=snz_link_rx``           148.3         0.0   43,723    8,549    7317.9       0    686
+                            ``UNIT_PARAMS="RETRY_DEPTH 32"``
+``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``             -226.7    -57079.4  249,029   40,667   35123.9       0   5024
+``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0   78,213   15,215   11418.0       0   1152
+                            ``UNIT_PARAMS="DATA_LANES 16
+                            SPARE_LANES 1 BEATS 4"``
+``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          120.5         0.0   13,584    2,088    1868.7       0    191
+``snz_link_mgr``     Small  ``make synth-unit UNIT=snz_link_mgr``          122.9         0.0    9,101    1,556    1294.0       0    248
+                            ``UNIT_PARAMS="NUM_PORTS 2 PHYS_LANES
+                            17 SPARE_LANES 1 POOL_SLOTS 512 SMALL 1"``
+``snz_d2d_top``      Small  ``make synth-small``                            63.2         0.0  867,482  103,365  158028.9      28   5522
+===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
+
+The full small build meets 600 MHz with the chip boundary budgets, and its
+unit boundaries are timed as internal paths. Its worst path (63.2 ps) runs
+from the packer's in-flight take register ``flight_r`` through the window
+select and the run selection to a deficit register, and its worst input and
+output paths have 379.7 ps and 1066.6 ps. The 28 macros are
+``fakeram7_64x256``: the retry buffer and the two stream buffers of the
+unpacker.
+
+The ingress meets the clock. Its worst path runs from the registered CXSCNTL
+through the decode to the queue's view registers (44.3 ps), and every output
+leaves from a register (99.9 ps against the 250 ps unit budget). The queue
+of 112 slots in flip-flops and its 28-slot view make up most of its 183,778
+cells, and the large build has four of them.
+
+The unpacker meets the clock in the large build with 92.1 ps, from the
+accepted flit input to the window valid registers of a stream buffer.
+Register to register it has 251.6 ps, from the head end register to the
+address of a bank macro. Its 72 macros are ``fakeram7_64x256``, 18 per stream
+in two banks.
+
+The lane unit meets the clock in the small build and fails it in the large
+build by 226.7 ps on 272 endpoints. Every failing path runs from the marker
+flags of the lanes through the reduction that decides the deskew capture
+(about 555 ps) to the enable of the delay registers of all 68 lanes. The
+capture is one net of fanout 275, driven by a single inverter, because the
+hierarchical run maps the lane receiver and each lane's aligner separately
+and leaves no buffer tree across their boundary, so that net alone takes
+1.2 ns. In the small build the same net has a fanout of 68 and the unit meets
+the clock with 128.0 ps. Registering the capture decision per lane, or
+buffering the net as placement does, has not been tried.
 
 The link manager meets every unit budget with its outputs registered. Its
 worst path runs from the link enable register to the configuration output
-(124.2 ps), register to register it has 797.1 ps and input to register
-734.0 ps.
+(120.5 ps), register to register it has 803.1 ps and input to register
+770.8 ps. The small-build run was made on the RTL before the transmit retrain
+output (``o_tx_retrain``) was added, which added 22 cells and 6 flip-flops to
+the large build.
 
 The transmit link layer meets the clock in both builds. ``o_local_nak_sent``
 leaves from a register with 150.6 ps of slack against the 250 ps unit budget.
@@ -273,20 +327,19 @@ input to register 562.8 ps, and the small build 663.3 ps and 495.3 ps. The
 eight macros are the retry buffer (``fakeram7_256x256`` in the large build,
 ``fakeram7_64x256`` in the small build).
 
-Synthesis is given the clock period but not the unit port budgets, so it maps
-the ready logic for area, and its depth changed between forms of the RTL.
-Three other forms were synthesized in the large build and not kept. Compares
-alone, with the exact NAK rule, gave 56.5 ps in the large build but -15.9 ps
-in the small build. With the registered ready terms added the large build gave
-11.6 ps, and with the idle payload also cleared in the header stage -9.8 ps.
-The form kept blocks the take on every NAK, which removes two compares from the
-path (link layer chapter).
+Three other forms of the transmit link layer were synthesized in the large
+build and not kept. Compares alone, with the exact NAK rule, gave 56.5 ps in
+the large build but -15.9 ps in the small build. With the registered ready
+terms added the large build gave 11.6 ps, and with the idle payload also
+cleared in the header stage -9.8 ps. The form kept blocks the take on every
+NAK, which removes two compares from the path (link layer chapter).
 
-Both egress runs meet the clock with no failing endpoint. The worst large path
-is the listed exception from ``i_str_count`` through the run selection to
-``o_str_pop`` (47.8 ps against its 750 ps budget), and the worst register
-output has 142.5 ps of slack against the 250 ps unit budget. The worst
-register-to-register slack is 927.3 ps (large) and 1016.4 ps (small).
+The egress meets the clock in the small build. In the large build the flat
+run met it and the later hierarchical run of the same RTL missed it by
+6.9 ps, on one endpoint of the listed exception from ``i_str_slots`` through
+the run selection to ``o_str_pop`` (budget 750 ps). The worst register output
+has 141.4 ps of slack against the 250 ps unit budget, and register to register
+the egress has 940.4 ps.
 
 The packer fails the clock by 102.5 ps on 68 endpoints. Its flow timing run
 (``syn/sta.tcl``) was stopped unfinished after 17 minutes, so its row was
@@ -312,42 +365,50 @@ Endpoint                        Slack     Path
 ``in_group_r[2]``                -91.7    The same to the group flag of port 2
 ==============================  ========  ==========================================================
 
-The cell counts of the other units were not measured on the present RTL. The
-table below gives the state of each, and the figures of earlier RTL where
-they exist (flat runs with 30 % port delays, so their slack does not apply to
-the present constraints).
+11.6 Full large build
+=====================
 
-=====================  ===========================================================================
-Module                 State
-=====================  ===========================================================================
-``snz_unpacker``       Large: two attempts, neither finished (section 11.6). Small: not run.
-``snz_lane``           Not run. Earlier RTL, large: 217,160 cells, +162.8 ps.
-``snz_link_tx``        Both builds in the table above.
-``snz_link_rx``        Large in the table above, every output from a register. Small: not run.
-``snz_link_mgr``       Large in the table above. Small: not run.
-``snz_packer``         Large in the table above. Small: not run. The RTL before the registered
-                       turn decode and the deferred deficit update, large: 204,493 cells,
-                       -256.7 ps, -84,380.9 ps total. Earlier RTL, large: 120,289 cells,
-                       -506.6 ps.
-``snz_cxs_ingress``    Not run. Earlier RTL, large: 147,420 cells with the memory limit raised.
-=====================  ===========================================================================
+``make synth`` of the large build has a timing result only for the RTL as it
+stood before the registered take, the registered unit outputs, the bad-flit
+rule and the restructured packer and transmit link layer. That run was
+hierarchical and took 4 h 33 min (16,405 s), of which Yosys took 4 h 22 min
+(ABC 1 h 48 min, mapping one module after another). It gave the figures
+below at the slow corner.
 
-Only one synthesis ran at a time. With a flat unpacker run of more than half
-an hour and the machine loaded, the remaining units did not fit in the time.
+=======================  ==========================================================================
+Figure                   Value
+=======================  ==========================================================================
+Worst setup slack        -756.5 ps
+Total negative slack     -4,859,842.0 ps on 8,477 failing endpoints
+Cells                    1,784,728 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
+Area                     362,148 um2, of which flip-flops 79,885 um2 and the unpacker about
+                         187,000 um2
+Five worst paths         -756.5, -742.9, -731.6, -703.8 and -701.1 ps, every one from the packer's
+                         current port ``cur_r`` through the run selection and the take into the
+                         view registers of the queue of ingress port 0 (``o_starts``, ``o_slots``)
+=======================  ==========================================================================
 
-A full ``make synth`` of the large build, run hierarchically on the RTL as it
-stood before the registered take, the registered unit outputs and the
-bad-flit rule, finished synthesis after 4 h 22 min on a loaded machine. It
-gave 1,784,808 cells, 80 of them macros (8 ``fakeram7_256x256`` and 72
-``fakeram7_64x256``), and 362,148 um2, of which the unpacker is about
-187,000 um2 and flip-flops 79,885 um2. Its timing run had not finished when
-these results were written.
+These five paths are the take loop between the packer and the ingress queue,
+which the present RTL breaks: the take leaves the packer from a register and
+the queue's views leave the ingress from flops (section 11.4). The flip-flop
+count was not reported by that version of the timing script.
 
-11.6 Synthesis run time
+A run of the present RTL was started at the same settings and stopped by the
+operating system's out-of-memory handler after 1 h 23 min, still in Yosys,
+when other jobs on the 23 GB machine had taken the memory. The present RTL
+therefore has no full large-build figure. Its units are timed alone in
+section 11.5, with the ingress counted once of four and the egress once of
+four, and the sum of the large unit cell counts there (four ingress ports,
+four egress ports, the packer, the unpacker, the lane unit and the link
+units) is about 1.77 million cells, close to the earlier full run.
+
+11.7 Synthesis run time
 =======================
 
-Yosys spends its time on the unpacker. Two structures in
-``snz_unpacker_stream`` caused it, and both were rewritten:
+Yosys spends its time on the large stream buffers. The unpacker (large) took
+2 h 5 min in Yosys alone and the lane unit 47 minutes, on a loaded machine.
+Two structures in ``snz_unpacker_stream`` had made the unpacker unfinishable,
+and both were rewritten:
 
 * The flop tail was written inside the loop over the incoming window with an
   index computed from the row number. Each of the 32 window slots became a
@@ -359,27 +420,22 @@ Yosys spends its time on the unpacker. Two structures in
   the read pointer. It is now registered (section 7.4), with no change of
   function or latency.
 
-After the rewrite, a flat run of ``snz_unpacker`` (large) finished Yosys's
-coarse and fine passes in 17 minutes and gave ABC 315,938 generic gates in one
-netlist, where it had not finished after a further 17 minutes (first attempt,
-stopped). The hierarchical run (second attempt) finished the same passes in
-10 minutes and then mapped each stream buffer on its own, at about a fifth of
-the gates. The first stream buffer was mapped in about 6 minutes. The second
-had taken 12 minutes of processor time in 42 minutes of wall time, at a load
-average above 100, when the run was stopped to free the machine for the other
-units. The remaining size is inherent in the buffer: each stream holds about
-18,000 flip-flops (64 tail slots, 32 head slots, a 32-slot window and the
-output window, at 136 bits a slot) with a 32-slot rotator and the row
-multiplexers in front of them.
+Both targets synthesize hierarchically (``SYNTH_HIERARCHICAL=1``, section
+11.1), which the stock flow offers, and ABC maps each large module alone. A
+flat run of the unpacker had spent more than 17 minutes in ABC on 315,938
+generic gates before it was stopped. The remaining size is inherent in the
+buffers: each stream holds about 18,000 flip-flops (64 tail slots, 32 head
+slots, a 32-slot window and the output window, at 136 bits a slot) with a
+32-slot rotator and the row multiplexers in front of them.
 
-``make synth`` of the whole large build was started hierarchically on an
-earlier copy of the RTL, which still had the indexed tail write. Two hours and
-five minutes after its start it had finished the coarse passes and the memory
-mapping and was in the generic technology mapping, ahead of ABC, with its log
-still advancing (section 11.8).
+The flow's timing script (``syn/sta.tcl``) is slow on the largest units,
+because each worst-path query of a kind (register to register, input to
+register and so on) searches the whole netlist again. It took 35 minutes on
+the lane unit and was stopped after 17 minutes on the packer, where
+``report_wns`` alone took 7 minutes on one thread.
 
-11.7 Failing paths
-==================
+11.8 Failing paths and not run
+==============================
 
 The packer fails on the selection path from its own registers through the
 deficit select, the run limit, the position network and the take to the
@@ -391,28 +447,26 @@ position network, and the take fanned out again to every deficit register.
 The fresh flags and the order are now registered per port, and a deficit keeps
 only the take, the fresh turn and the forfeit of a clock in small registers.
 
-The worst path now starts at ``added_r``, which reaches the selects of the
-deficit through a chain of four buffers and an inverter (about 210 ps), and
-ends in the binary slot count and run lengths of the selection stage, about
-370 ps after the position network. Two steps remain, and neither has been
-made. The count and the lengths can be registered as the one-hot and
+The worst packer path now starts at ``added_r``, which reaches the selects of
+the deficit through a chain of four buffers and an inverter (about 210 ps),
+and ends in the binary slot count and run lengths of the selection stage,
+about 370 ps after the position network. Two steps remain, and neither has
+been made. The count and the lengths can be registered as the one-hot and
 thermometer codes that the network already forms and converted in the
 crossbar stage, which has slack. The load of ``added_r`` can be split over
-copies of the register. The loop through the ingress queue has been timed in
-no run.
+copies of the register.
 
-11.8 Not run
-============
+The lane unit of the large build fails on its deskew capture net (section
+11.5), and the egress of the large build misses its listed exception by
+6.9 ps in one of its two runs.
 
 The items below were not run, and no figure in this section stands for them.
 
-* ``make synth`` of the whole large build did not finish in the time given to
-  it, so there is no full-design slack, cell, flip-flop, area or macro count.
-* The unit runs listed as not run in section 11.5.
-* The fast corner (``BC``) was not reported. Hold slack has no meaning
-  before clock tree synthesis.
-* No placement, clock tree synthesis or routing was run, so no figure
-  includes wire delay, clock skew or the reset buffer tree.
+* ``make synth`` of the present RTL in the large build (section 11.6).
+@NOTRUN@
+* The fast corner (``BC``) before placement. Hold slack has no meaning
+  before clock tree synthesis, and the layouts of section 11.9 report both
+  corners.
 
 11.9 Layout
 ===========
