@@ -132,14 +132,14 @@ No.   Failing case                                  Severity  Fix               
       14 slots out of step. Missing sentence: a
       quarantine clear keeps the slot queue and
       applies i_q_take in the clear clock
-3     Clock r: die A enters RETRAIN and clears      Low       Already so in the logic: while i_retrain is high    needed: retrain with a longer sideband
-      synced_r. Clocks r+1 to about r+80: die B               the first-good-flit flag is held at 0 and the       delay one way, so that one die leaves
-      stays ACTIVE until A's RETRAIN message                  discard state, pending NAK and bad-flit count are   RETRAIN last, and BAD_FLIT_THRESHOLD 2
-      arrives, and its flits already on the lanes             cleared, so markers sent after the return are not   on the other, checking CRC_ERRORS,
-      reach A, whose lanes stay in DATA in the                counted before the next good flit. Section 7.3.3    NAKS_SENT and RETRAINS
-      request step, so a good one sets synced_r               now says so
-      again (a bad one can enter discard and
-      request a NAK). Clock a: A returns to ACTIVE
+3     Clock r: die A enters RETRAIN and clears      Low       Already so in the logic: while i_retrain is high    Top test review_retrain_sideband
+      synced_r. Clocks r+1 to about r+80: die B               the first-good-flit flag is held at 0 and the       (sideband one way 60 clocks,
+      stays ACTIVE until A's RETRAIN message                  discard state, pending NAK and bad-flit count are   BAD_FLIT_THRESHOLD 2, seeds 1 to 4 in
+      arrives, and its flits already on the lanes             cleared, so markers sent after the return are not   make test), which also found that the
+      reach A, whose lanes stay in DATA in the                counted before the next good flit. Section 7.3.3    asker stopped its flits before the far
+      request step, so a good one sets synced_r               now says so                                         side entered RETRAIN; the request step
+      again (a bad one can enter discard and                                                                      now keeps flits flowing until then
+      request a NAK). Clock a: A returns to ACTIVE                                                                (section 5.4)
       with synced_r set, while B, which can leave
       up to one sideband message later, still
       sends alignment markers. From a+1 A counts
@@ -160,15 +160,15 @@ No.   Failing case                                  Severity  Fix               
       says the run is found sooner than the four
       replays of 512 clocks, which holds only in
       the large build (512 clocks)
-5     Registered NAK-sent indication, large build.  Low       State in section 7.3.4 that the indication is set   needed: large-build link unit test with
-      Clock t-1: a corrupted idle flit enters                 only by a tick whose header carried the NAK and     a bad idle flit, the expected flit and a
-      discard and requests a NAK. Clock t: the                lasts one clock, that a NAK requested in the clock  bad flit in consecutive clocks, and a
-      header carries it (acknowledge e-1), the                of the delayed clear stays pending, and that the    top-level check that NAKS_SENT equals
-      expected data flit e ends discard and                   NAK timer starts in the clock after the clear.      the NAK headers on the lanes
-      withdraws the NAK, and the registered                   Change snz_link_tx_header_a and
-      indication is set. Clock t+1: flit e+1 has a            snz_link_rx_nak_once_a to match. No data is lost
-      bad CRC and requests a new NAK in the clock             either way, because the NAK of clock t already
-      in which the indication clears the old one,             replays flit e+1
+5     Registered NAK-sent indication, large build.  Low       Sections 7.3.2 and 7.3.4 state the rules: the flag  Link unit test (a NAK requested in the
+      Clock t-1: a corrupted idle flit enters                 is set only by a tick whose header carried the NAK  clock of the sent flag, both builds),
+      discard and requests a NAK. Clock t: the                and lasts one clock, a NAK requested in the clock   and the assertions
+      header carries it (acknowledge e-1), the                of the delayed clear wins over it, and the masked   snz_link_tx_nak_once_a,
+      expected data flit e ends discard and                   header never sets it again. Assertions changed to   snz_link_tx_nak_masked_a and
+      withdraws the NAK, and the registered                   match                                               snz_link_rx_nak_once_a in every test
+      indication is set. Clock t+1: flit e+1 has a
+      bad CRC and requests a new NAK in the clock
+      in which the indication clears the old one,
       and no rule says which wins. Nor does any
       rule say whether a tick with a pending but
       masked NAK (clock t+1 of a single error)

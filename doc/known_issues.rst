@@ -15,13 +15,11 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-review_retrain_sideband, both builds, seeds 3,  With the sideband of the die that asks for the retrain 60 clocks slower
-4, 7 and 8                                      than the other way, the far die counts CRC errors (2 in the small build, 4
-                                                in the large), 1 NAK and 1 bad-flit run while it is still ACTIVE. The
-                                                asker's lanes stop carrying flits about one sideband delay before the far
-                                                die's lanes do, while section 5.4 keeps the lanes in DATA until both sides
-                                                agree. No packet is lost and no second retrain follows. Listed for both
-                                                builds in dv/tests/known_failures.txt.
+None known                                      Every test of make test passed in the last run of .ci/run. The test
+                                                review_retrain_sideband, which failed at seeds 3, 4, 7 and 8 when the
+                                                transmit link layer stopped on the asker's first RETRAIN clock, passes
+                                                since the request step keeps flits flowing until the far side has
+                                                entered the round (link manager chapter, section 5.4).
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
@@ -36,20 +34,23 @@ Item                                            Reason
                                                 -3,436.3 ps, 68 endpoints), timed by a short script because the flow's
                                                 timing run was stopped unfinished. The worst path runs from a deficit
                                                 register through the run selection to the slot count of the selection
-                                                stage. Two further steps are named in section 11 and not yet made.
-Full-size synthesis                             make synth of the large build has no timing result. A hierarchical run
-                                                (SYNTH_HIERARCHICAL=1) of the RTL as it stood before the take-loop,
-                                                boundary and link health changes finished synthesis in 4 h 22 min on a
-                                                loaded machine: 1,784,808 cells including 80 macros (8 fakeram7_256x256,
-                                                72 fakeram7_64x256) and 362,148 um2, of which the unpacker is 187,000 um2.
-                                                Its timing run had not finished when this was written, and the present RTL
-                                                has not been synthesized whole. snz_unpacker alone was stopped twice
-                                                (flat: more than 17 minutes in ABC on 315,938 gates; hierarchical: one
-                                                stream buffer still mapping after 42 minutes).
-Unit cell counts                                Only snz_cxs_egress (both builds), snz_link_mgr, snz_link_tx and
-                                                snz_link_rx have cell counts from the present RTL (section 11.5). The
-                                                lane, unpacker, packer timing and ingress runs, and every other small-
-                                                build run, are not done, so the layout plan of make pnr is open.
+                                                stage. Two restructurings were made (from -256.7 ps), and two further
+                                                steps are named in section 11.8 and not yet made.
+600 MHz: lane unit, large build                 make synth-unit UNIT=snz_lane fails the clock by 226.7 ps (total
+                                                -57,079.4 ps, 272 endpoints) in the large build, on the deskew capture
+                                                net, which has a fanout of 275 and no buffer tree in the hierarchical
+                                                run (section 11.5). The small build meets the clock (+128.0 ps). No
+                                                change has been tried.
+600 MHz: egress exception path                  One of two large-build runs of make synth-unit UNIT=snz_cxs_egress misses
+                                                the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The other
+                                                run of the same RTL met it by 47.8 ps.
+Full-size synthesis                             make synth has no result for the present RTL in the large build. Its run
+                                                was stopped by the out-of-memory handler after 1 h 23 min. The last full
+                                                large-build result is of the RTL before the registered take: -756.5 ps,
+                                                total -4,859,842.0 ps, 1,784,728 cells and 80 macros, 362,148 um2, every
+                                                worst path in the take loop that the present RTL breaks (section 11.6).
+                                                The full small build (make synth-small) meets the clock (+63.2 ps).
+@UNITCOUNTS@
 make pnr and hold                               make pnr has laid out only snz_cxs_egress, which meets every sign-off
                                                 check at both corners. snz_link_mgr was stopped in detailed routing
                                                 (2,712 violations left) because it could not finish in the time given,
@@ -79,9 +80,6 @@ The missing features and tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-Credit error counter                            Flits, returns and grants beyond the credits held are counted on the
-                                                control-error event (the parity_ctrl field), together with the
-                                                quarantines. A separate event field and counter are not built.
 Lane checks in DATA mode                        A lane that fails while the link is active is found only through CRC
                                                 errors, by a bad-flit run or by replays without progress, and the retrain
                                                 that follows maps it out. A lane stuck at 0 that carries only payload bits
@@ -94,9 +92,7 @@ Link manager testbench                          The link manager has no unit tes
 Top-level port tests                            An ingress control error or quarantine with a packet open is not checked
                                                 at the top level, because its closing slot carries undefined data that the
                                                 reference model cannot compare.
-Top-level register tests                        The fatal interrupt cause (bit 3) is not raised at the top level, because
-                                                the lanes cannot deliver a flit with a good CRC and a slot count above 14.
-                                                The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
+Top-level register tests                        The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
 ==============================================  ==========================================================================
 
 10.4 Weaknesses
@@ -132,10 +128,16 @@ Testbench self-test                             tb_selftest checks the testbench
 Unit testbenches                                The unit testbenches were written by the designers of their units, with
                                                 expected values from their own models. Only the top-level testbench and
                                                 its reference model were written from the specification alone.
-Design review of this change                    The registered take between the ingress and the packer, and the retrain
-                                                started by a bad-flit run, change the architecture but have not been
-                                                through a design review. Their loop cases were reasoned through by their
-                                                designers only.
+Design review of later changes                  The registered take, the link health rule and the registered NAK-sent
+                                                flag were reviewed from the datasheet alone (section 9.3). Row 2 still
+                                                lacks its ingress unit test of a 14-slot take and a spilled group in the
+                                                clear clock. The deferred deficit update of the packer and the flit
+                                                drain of the retrain request step were made after that review and have
+                                                not been reviewed.
+Credit error counts                             Flits, returns and grants beyond the credits held are counted on the
+                                                control-error event (the parity_ctrl field) together with the
+                                                quarantines, as the interface specifies, so software cannot tell them
+                                                apart from the counters alone.
 Seeds                                           make regress ran every small-build test with seeds 1 to 10 (640 runs, all
                                                 passed) but only five large-build tests with seed 1 (all passed) before
                                                 its stop time, so 675 large-build runs were not made. The three review
