@@ -50,7 +50,9 @@ Full-size synthesis                             make synth has no result for the
                                                 total -4,859,842.0 ps, 1,784,728 cells and 80 macros, 362,148 um2, every
                                                 worst path in the take loop that the present RTL breaks (section 11.6).
                                                 The full small build (make synth-small) meets the clock (+63.2 ps).
-@UNITCOUNTS@
+Unit cell counts                                Every unit has a large-build cell count (section 11.5). The small-build
+                                                runs of the ingress, the packer and the unpacker had not finished when
+                                                this was written.
 make pnr and hold                               make pnr has laid out only snz_cxs_egress, which meets every sign-off
                                                 check at both corners. snz_link_mgr was stopped in detailed routing
                                                 (2,712 violations left) because it could not finish in the time given,

@@ -251,7 +251,6 @@ Module               Build  Target                                      Worst   
                                                                         (ps)      (ps)
 ===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
 ``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``       44.3         0.0  183,778   20,118   22876.1       0   2387
-@INGRESS_SMALL@
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8         0.0    5,534    1,208     857.2       0    186
                             (flat)
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
@@ -259,9 +258,7 @@ Module               Build  Target                                      Worst   
                             with the small parameters
 ``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,          -102.5     -3436.3  211,171   12,768   25767.5       0      -
                             timed by a short script (see below)
-@PACKER_SMALL@
 ``snz_unpacker``     Large  ``make synth-unit UNIT=snz_unpacker``           92.1         0.0  646,178   72,361  193482.8      72   8691
-@UNPACKER_SMALL@
 ``snz_link_tx``      Large  ``make synth-unit UNIT=snz_link_tx``            41.6         0.0   50,020    8,472   30196.8       8    357
 ``snz_link_tx``      Small  ``make synth-unit UNIT=snz_link_tx``            44.7         0.0   50,048    8,472   20304.5       8    306
                             ``UNIT_PARAMS="RETRY_DEPTH 32"``
@@ -463,7 +460,8 @@ The lane unit of the large build fails on its deskew capture net (section
 The items below were not run, and no figure in this section stands for them.
 
 * ``make synth`` of the present RTL in the large build (section 11.6).
-@NOTRUN@
+* The small-build runs of the ingress, the packer and the unpacker, which
+  had not finished when these results were written.
 * The fast corner (``BC``) before placement. Hold slack has no meaning
   before clock tree synthesis, and the layouts of section 11.9 report both
   corners.
@@ -589,9 +587,11 @@ Unit                   Cells        Layout size       Reason
                                                       Scaled by its data width and queue slots, the
                                                       small build would still have about 66,000
                                                       cells (an estimate, not synthesized)
-``snz_packer``         204,493      Not planned       No size under 40,000 cells has been measured
-``snz_unpacker``       Not known    Not planned       No synthesis has finished (section 11.6)
-``snz_lane``           Not known    Not planned       Not synthesized on the present RTL
+``snz_packer``         211,171      Not planned       No size under 40,000 cells has been measured
+``snz_unpacker``       646,178 and  Not planned       No size under 40,000 cells has been measured
+                       72 macros
+``snz_lane``           249,029      Not planned       The small build has 78,213 cells, so no size
+                                                      under 40,000 cells has been measured
 =====================  ===========  ================  ==============================================
 
 11.9.4 Results

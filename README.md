@@ -98,26 +98,30 @@ The two directions of the link are measured separately, and the figures
 with two values give both. All figures use an acknowledgment round trip of
 128 clocks.
 
-Synthesis and timing have been run only on single units, before placement at
-the slow corner. Each unit output must leave from a register, which the unit
-runs check with a 250 ps budget at every port between units, and two listed
-exceptions have their own budgets. The figures below come from
-`make synth-unit UNIT=<module>` in the large build.
+Synthesis and timing are run before placement at the slow corner. Each unit
+output must leave from a register, which the unit runs check with a 250 ps
+budget at every port between units, and two listed exceptions have their own
+budgets. The figures below come from `make synth-unit UNIT=<module>` (large
+build unless named) and `make synth-small`.
 
-| Unit | Worst slack at 600 MHz | Cells | Macros |
-|------|------------------------|-------|--------|
-| `snz_cxs_egress` | +47.8 ps | 5,534 | 0 |
-| `snz_link_mgr` | +124.2 ps | 13,562 | 0 |
-| `snz_link_rx` | +147.9 ps | 43,400 | 0 |
-| `snz_link_tx` | +41.6 ps | 50,020 | 8 |
+| Design | Worst slack at 600 MHz | Cells | Macros |
+|--------|------------------------|-------|--------|
+| `snz_cxs_ingress` (one of four) | +44.3 ps | 183,778 | 0 |
+| `snz_cxs_egress` (one of four) | +47.8 ps, and -6.9 ps in a second run | 5,534 | 0 |
 | `snz_packer` | -102.5 ps (netlist timed by a short script) | 211,171 | 0 |
+| `snz_unpacker` | +92.1 ps | 646,178 | 72 |
+| `snz_link_tx` | +41.6 ps | 50,020 | 8 |
+| `snz_link_rx` | +147.9 ps | 43,400 | 0 |
+| `snz_lane` | -226.7 ps (large), +128.0 ps (small) | 249,029 | 0 |
+| `snz_link_mgr` | +120.5 ps | 13,584 | 0 |
+| Whole small build (`make synth-small`, RTL before the latest packer and link changes) | +63.2 ps | 867,482 | 28 |
 
-The ingress, lane and unpacker units, and every small-build unit but the
-egress (+150.5 ps, 2,798 cells) and the transmit link layer (+44.7 ps,
-50,048 cells), have no figures from the present RTL, and
-the full design has been synthesized only on the RTL from before the
-latest changes (1,784,808 cells, 362,148 um2, timing not finished).
-Section 11 of the datasheet gives every run and its state.
+The whole large build has no result for the present RTL: its `make synth`
+run was stopped by the out-of-memory handler. The last full large-build run,
+of the RTL before the registered take, gave -756.5 ps on the take loop that
+the present RTL breaks, with 1,784,728 cells and 80 macros. Section 11 of the
+datasheet gives every run, the small-build unit figures and the failing
+paths.
 
 The units are laid out by `make pnr` whole where they have up to 40,000
 cells. The egress (5,534 cells) and the link manager (13,562 cells) are
