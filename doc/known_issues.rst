@@ -50,9 +50,6 @@ Full-size synthesis                             make synth has no result for the
                                                 total -4,859,842.0 ps, 1,784,728 cells and 80 macros, 362,148 um2, every
                                                 worst path in the take loop that the present RTL breaks (section 11.6).
                                                 The full small build (make synth-small) meets the clock (+63.2 ps).
-Unit cell counts                                Every unit has a large-build cell count (section 11.5). The small-build
-                                                runs of the ingress, the packer and the unpacker had not finished when
-                                                this was written.
 make pnr and hold                               make pnr has laid out only snz_cxs_egress, which meets every sign-off
                                                 check at both corners. snz_link_mgr was stopped in detailed routing
                                                 (2,712 violations left) because it could not finish in the time given,
@@ -64,10 +61,6 @@ Gate-level netlist test                         make gate-test has not run to it
                                                 was stopped there because the 23 GB machine, shared with other jobs, was
                                                 running out of memory. The reset check from X (make gate-reset) passed on
                                                 the same netlist. The large-build netlist has not been simulated.
-Coverage                                        make coverage has not run on the present tree in one piece. Its last full
-                                                run and reruns of the changed tests give 98.1 % of lines, 98.0 % of
-                                                branches and all 131 bins (section 12.7). CI now reports coverage from its
-                                                own instrumented runs, and has not been run since that change.
 Formal depth                                    The packer proof is bounded to 6 clocks, the unpacker order proof to 9 and
                                                 the unpacker tail proof to 13 (make formal). The other five proofs are
                                                 unbounded. The packer proof uses a model of the ingress queue views,

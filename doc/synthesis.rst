@@ -251,6 +251,9 @@ Module               Build  Target                                      Worst   
                                                                         (ps)      (ps)
 ===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
 ``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``       44.3         0.0  183,778   20,118   22876.1       0   2387
+``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``      106.0         0.0  155,149   15,421   19055.5       0   2352
+                            ``UNIT_PARAMS="CXS_DATA_W 256
+                            CXS_CNTL_W 14 QUEUE_SLOTS 80"``
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8         0.0    5,534    1,208     857.2       0    186
                             (flat)
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
@@ -258,7 +261,14 @@ Module               Build  Target                                      Worst   
                             with the small parameters
 ``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,          -102.5     -3436.3  211,171   12,768   25767.5       0      -
                             timed by a short script (see below)
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          145.1         0.0  111,841    8,331   13899.2       0      -
+                            ``UNIT_PARAMS="NUM_PORTS 2
+                            QUEUE_SLOTS 80"``, timed by the short
+                            script
 ``snz_unpacker``     Large  ``make synth-unit UNIT=snz_unpacker``           92.1         0.0  646,178   72,361  193482.8      72   8691
+``snz_unpacker``     Small  ``make synth-unit UNIT=snz_unpacker``          142.7         0.0  272,052   29,275   65275.3      20   2749
+                            ``UNIT_PARAMS="NUM_PORTS 2 POOL_SLOTS
+                            512 CXS_SLOTS 2"``
 ``snz_link_tx``      Large  ``make synth-unit UNIT=snz_link_tx``            41.6         0.0   50,020    8,472   30196.8       8    357
 ``snz_link_tx``      Small  ``make synth-unit UNIT=snz_link_tx``            44.7         0.0   50,048    8,472   20304.5       8    306
                             ``UNIT_PARAMS="RETRY_DEPTH 32"``
@@ -347,7 +357,8 @@ does, and calls ``report_wns``, ``report_tns`` and ``report_checks``. The
 cell, flip-flop and area counts come from the same script, counted as the
 flow counts them. The run took about 26 minutes of synthesis on the loaded
 machine and about 9 minutes of timing, and no run time is given in the
-table. The five worst endpoints are listed below. Every one starts at
+table. The small-build packer row was timed by the same script. The five
+worst endpoints of the large build are listed below. Every one starts at
 ``added_r`` of the deficit of port 1.
 
 ==============================  ========  ==========================================================
@@ -460,8 +471,6 @@ The lane unit of the large build fails on its deskew capture net (section
 The items below were not run, and no figure in this section stands for them.
 
 * ``make synth`` of the present RTL in the large build (section 11.6).
-* The small-build runs of the ingress, the packer and the unpacker, which
-  had not finished when these results were written.
 * The fast corner (``BC``) before placement. Hold slack has no meaning
   before clock tree synthesis, and the layouts of section 11.9 report both
   corners.
@@ -583,13 +592,13 @@ Unit                   Cells        Layout size       Reason
                        8 macros                       retry buffer macros, and the small build has
                                                       50,048 cells. The flit datapath is fixed at
                                                       256 bytes and no parameter reduces it
-``snz_cxs_ingress``    183,778      Not planned       No size under 40,000 cells has been measured.
-                                                      Scaled by its data width and queue slots, the
-                                                      small build would still have about 66,000
-                                                      cells (an estimate, not synthesized)
-``snz_packer``         211,171      Not planned       No size under 40,000 cells has been measured
-``snz_unpacker``       646,178 and  Not planned       No size under 40,000 cells has been measured
-                       72 macros
+``snz_cxs_ingress``    183,778      Not planned       The small build has 155,149 cells, so no size
+                                                      under 40,000 cells has been measured
+``snz_packer``         211,171      Not planned       The small build has 111,841 cells, so no size
+                                                      under 40,000 cells has been measured
+``snz_unpacker``       646,178 and  Not planned       The small build has 272,052 cells and 20
+                       72 macros                      macros, so no size under 40,000 cells has
+                                                      been measured
 ``snz_lane``           249,029      Not planned       The small build has 78,213 cells, so no size
                                                       under 40,000 cells has been measured
 =====================  ===========  ================  ==============================================

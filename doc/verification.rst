@@ -759,8 +759,18 @@ build times differ by less than the noise of the machine, although the
 instrumented C++ is 21 % larger. Taking 21 % as a bound on every build and
 test step, and about one minute for the report, the two CI runs above would
 take about 1,830 s with ``JOBS=8`` and 5,120 s with ``JOBS=2``. This is the
-estimate on which CI was changed. A full ``.ci/run`` with instrumented
-builds has not been run.
+estimate on which CI was changed.
+
+A full ``.ci/run`` with instrumented builds, ``JOBS=8``, in a fresh clone
+with an empty home folder, passed in 3,324 s: 2,365 s for lint, elaboration,
+tests and proofs (206 passed, 0 failed, 8 of 8 proofs), 950 s for the mutants
+(28 killed, none survived) and 9 s for the coverage report. The machine was
+shared with two unit syntheses, a layout, a top-level regression of three
+jobs and two engineers' test builds, at a load average of 10 to 31 on eight
+cores, so the figure is above what an idle machine would give. The run
+restricted to two cores has not been repeated with instrumented builds, so
+the two-core figure above (4,179 s) is of plain builds and the estimate of
+5,120 s stands for the present CI.
 
 12.7 Coverage
 =============
@@ -901,8 +911,13 @@ in the changes above (the small runs other than the coverage tests counted a
 far pool as full only at its last slot), and ``make coverage`` has not yet
 run on the present tree in one piece.
 
-The 25 uncovered RTL lines are in ``snz_link_fsm`` (14), ``snz_lane_rx`` (4),
-``snz_cxs_egress`` (2), ``snz_lane_align`` (2), ``snz_link_regs`` (2) and
+CI then ran every test of ``make test`` on instrumented builds of the present
+tree and read the coverage from those runs (``.ci/run``, which calls ``make
+coverage-report COV_DIR=build``). That report passed: 1,327 of 1,358 RTL
+lines (97.7 %), 665 of 678 branches (98.1 %) and all 131 cover point bins,
+with no exclusion. The 31 uncovered lines are in ``snz_link_fsm`` (14),
+``snz_link_tx`` (6), ``snz_lane_rx`` (4), ``snz_cxs_egress`` (2),
+``snz_lane_align`` (2), ``snz_link_regs`` (2) and
 ``snz_cxs_ingress_activation`` (1). They have not been examined.
 
 12.8 Formal proofs
