@@ -40,6 +40,10 @@ goes only to the selection stage, is shifted by an inverted copy
 (``flight_data_n_r``), so the control bits of the view see a light load. A port can take on
 consecutive clocks, up to 14 slots in every clock.
 
+The selection stage holds the run positions and the slot count as
+thermometers and the run lengths one-hot, as the position network forms them.
+The crossbar stage turns them into binary.
+
 The unit is built from the modules below.
 
 .. list-table::
@@ -167,7 +171,10 @@ two quanta. The late decisions of a clock land only in small registers: the
 take, whether the port began a fresh turn and whether it forfeited. In the
 next clock these select one of the thermometers and shift it by the take, so
 the deficit above each group start offset is a select of registers, for a
-continuing turn and for a fresh turn alike. The new level is formed from
+continuing turn and for a fresh turn alike. The selects are driven by decoded
+copies of the fresh turn and forfeit flags, one set for a held turn and an
+inverted set for a fresh turn, so the load of a flag is spread over several
+flops. The new level is formed from
 registers only, by subtracting the take and adding the quantum ahead of the
 thermometers. A changed quantum takes effect one clock later.
 
@@ -235,6 +242,11 @@ The state of the unit is listed below. Every control register is reset by
    * - ``added_r``, ``forfeit_r`` (per port)
      - 1, 1
      - The port began a fresh turn in the last clock, or forfeited its deficit
+   * - ``keep_level_r``, ``keep_plus_r``, ``keep_level_n_r``, ``keep_plus_n_r``,
+       ``forfeit_n_r`` (per port)
+     - 1 each
+     - Copies of ``added_r`` and ``forfeit_r`` that select the thermometers,
+       for a held turn and (inverted) for a fresh turn
    * - ``base_r``, ``base_th_r`` (per stream)
      - 11, 59
      - Credit base and its thermometer
@@ -245,9 +257,10 @@ The state of the unit is listed below. Every control register is reset by
      - 11, 11
      - Last far freed count, and the delta to be added to the base
    * - ``s1_*``
-     - 7,708 (large)
+     - 7,802 (large)
      - Selection stage: the 14-slot window of every port past its take in flight,
-       run positions and lengths
+       run positions (thermometer), run lengths (one-hot) and the slot count
+       (thermometer)
    * - ``out_r``, ``skid_r``
      - 1,950 each
      - Output payload and skid entry
@@ -307,6 +320,8 @@ The concurrent assertions below are placed at the end of the modules.
      - No take while the link is inactive
    * - ``snz_deficit_base_th_a``, ``snz_deficit_quanta_a``
      - The thermometers and the quantum sum kept beside the level match the level
+   * - ``snz_deficit_select_copy_a``
+     - The select copies match ``added_r`` and ``forfeit_r``
    * - ``snz_deficit_in_range_a``
      - The deficit stays within plus or minus 256 slots
 

@@ -130,9 +130,9 @@ module snz_packer
   logic                                        fire;
   logic                                        s1_valid_r;
   slot_t    [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] s1_slots_r;
-  logic     [NUM_PORTS-1:0][        RUN_W-1:0] s1_pos_r;
-  logic     [NUM_PORTS-1:0][        RUN_W-1:0] s1_len_r;
-  logic     [    RUN_W-1:0]                    s1_count_r;
+  logic     [NUM_PORTS-1:0][           FULL:1] s1_pos_th_r;
+  logic     [NUM_PORTS-1:0][           FULL:0] s1_len_onehot_r;
+  logic     [       FULL:1]                    s1_count_th_r;
   logic                                        s1_advance;
   payload_t                                    s2_pay;
   logic                                        out_valid_r;
@@ -396,14 +396,15 @@ module snz_packer
     end
   end
 
+  // Positions, lengths and the slot count are registered in the codes of the
+  // position network and made binary in the crossbar stage, to keep the
+  // conversion off the selection path.
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      s1_slots_r <= head_slots;
-      s1_count_r <= onehot_count(th_onehot(total_th));
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        s1_pos_r[p] <= onehot_count(pos_onehot[p]);
-        s1_len_r[p] <= RUN_W'(take[p]);
-      end
+      s1_slots_r      <= head_slots;
+      s1_count_th_r   <= total_th;
+      s1_pos_th_r     <= pos_th;
+      s1_len_onehot_r <= take_onehot;
     end
   end
 
@@ -414,11 +415,11 @@ module snz_packer
       .NUM_PORTS(NUM_PORTS),
       .RUN_W    (RUN_W)
   ) u_xbar (
-      .i_slots     (s1_slots_r),
-      .i_run_pos   (s1_pos_r),
-      .i_run_len   (s1_len_r),
-      .i_slot_count(s1_count_r),
-      .o_pay       (s2_pay)
+      .i_slots         (s1_slots_r),
+      .i_run_pos_th    (s1_pos_th_r),
+      .i_run_len_onehot(s1_len_onehot_r),
+      .i_slot_count_th (s1_count_th_r),
+      .o_pay           (s2_pay)
   );
 
   // ---------------------------------------------------------------------------

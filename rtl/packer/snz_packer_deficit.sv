@@ -63,7 +63,7 @@ module snz_packer_deficit
   // ---------------------------------------------------------------------------
   // The deficit of the last clock is registered with its thermometers for no,
   // one and two quanta added. The decisions of the last clock (the take, the
-  // quantum of a fresh turn and the forfeit) land in three small registers and
+  // quantum of a fresh turn and the forfeit) land in small registers and
   // are applied by selects in the next clock, so the late take never reaches
   // an adder or a wide register.
   logic signed [      SUM_W-1:0] level_r;
@@ -76,6 +76,16 @@ module snz_packer_deficit
   logic                          added_r;
   logic                          forfeit_r;
 
+  // The thermometer selects are decoded copies of the fresh turn and forfeit
+  // flags, split between a held and a fresh turn, so no single flop drives
+  // every select. The copies for a fresh turn are inverted to keep synthesis
+  // from merging them with those for a held turn.
+  logic                          keep_level_r;
+  logic                          keep_level_n_r;
+  logic                          keep_plus_r;
+  logic                          keep_plus_n_r;
+  logic                          forfeit_n_r;
+
   // ---------------------------------------------------------------------------
   // Deficit above each offset
   // ---------------------------------------------------------------------------
@@ -83,6 +93,11 @@ module snz_packer_deficit
   // fresh turn in the last clock. A fresh turn in this clock reads the base plus
   // one quantum, and a forfeit in the last clock clears the base and its take.
   // The fresh flag selects last, so it drives one multiplexer.
+  logic [PAYLOAD_SLOTS:0] held_level;
+  logic [PAYLOAD_SLOTS:0] held_plus;
+  logic [PAYLOAD_SLOTS:0] fresh_level;
+  logic [PAYLOAD_SLOTS:0] fresh_plus;
+  logic [PAYLOAD_SLOTS:0] fresh_forfeit;
   logic [PAYLOAD_SLOTS:0] level_shifted;
   logic [PAYLOAD_SLOTS:0] plus_one_shifted;
   logic [PAYLOAD_SLOTS:0] plus_two_shifted;
@@ -93,8 +108,15 @@ module snz_packer_deficit
   assign level_shifted    = above_after(level_above_r, spent_r);
   assign plus_one_shifted = above_after(plus_one_above_r, spent_r);
   assign plus_two_shifted = above_after(plus_two_above_r, spent_r);
-  assign held_above       = forfeit_r ? '0 : (added_r ? plus_one_shifted : level_shifted);
-  assign fresh_above      = forfeit_r ? quantum_above_r : (added_r ? plus_two_shifted : plus_one_shifted);
+
+  assign held_level       = {(PAYLOAD_SLOTS + 1) {keep_level_r}};
+  assign held_plus        = {(PAYLOAD_SLOTS + 1) {keep_plus_r}};
+  assign fresh_level      = {(PAYLOAD_SLOTS + 1) {!keep_level_n_r}};
+  assign fresh_plus       = {(PAYLOAD_SLOTS + 1) {!keep_plus_n_r}};
+  assign fresh_forfeit    = {(PAYLOAD_SLOTS + 1) {!forfeit_n_r}};
+  assign held_above       = (held_level & level_shifted) | (held_plus & plus_one_shifted);
+  assign fresh_above      = (fresh_level & plus_one_shifted) | (fresh_plus & plus_two_shifted)
+                            | (fresh_forfeit & quantum_above_r);
   assign start_above      = i_fresh ? fresh_above : held_above;
   assign o_above          = start_above[PAYLOAD_SLOTS-1:0];
 
@@ -110,6 +132,7 @@ module snz_packer_deficit
   logic signed [ SUM_W-1:0] deficit;
   logic signed [ SUM_W-1:0] deficit_plus_one;
   logic signed [ SUM_W-1:0] deficit_plus_two;
+  logic                     added;
   logic                     forfeit;
   logic        [BASE_N-1:0] quantum_above;
 
@@ -119,6 +142,7 @@ module snz_packer_deficit
   assign deficit_plus_one = deficit + quantum;
   assign deficit_plus_two = deficit + (quantum <<< 1);
   assign quantum_above    = above_th(quantum);
+  assign added            = i_active && i_fresh;
   assign forfeit          = i_done && (|(i_stop & start_above));
 
   always_ff @(posedge i_clk) begin
@@ -132,6 +156,11 @@ module snz_packer_deficit
       spent_r          <= TAKE_ONE;
       added_r          <= 1'b0;
       forfeit_r        <= 1'b0;
+      keep_level_r     <= 1'b1;
+      keep_level_n_r   <= 1'b0;
+      keep_plus_r      <= 1'b0;
+      keep_plus_n_r    <= 1'b1;
+      forfeit_n_r      <= 1'b1;
     end else if (!i_link_active) begin
       level_r          <= '0;
       level_plus_one_r <= quantum;
@@ -142,6 +171,11 @@ module snz_packer_deficit
       spent_r          <= TAKE_ONE;
       added_r          <= 1'b0;
       forfeit_r        <= 1'b0;
+      keep_level_r     <= 1'b1;
+      keep_level_n_r   <= 1'b0;
+      keep_plus_r      <= 1'b0;
+      keep_plus_n_r    <= 1'b1;
+      forfeit_n_r      <= 1'b1;
     end else begin
       level_r          <= deficit;
       level_plus_one_r <= deficit_plus_one;
@@ -150,8 +184,13 @@ module snz_packer_deficit
       plus_two_above_r <= above_th(deficit_plus_two);
       quantum_above_r  <= quantum_above[PAYLOAD_SLOTS:0];
       spent_r          <= i_take_onehot;
-      added_r          <= i_active && i_fresh;
+      added_r          <= added;
       forfeit_r        <= forfeit;
+      keep_level_r     <= !added && !forfeit;
+      keep_level_n_r   <= added || forfeit;
+      keep_plus_r      <= added && !forfeit;
+      keep_plus_n_r    <= !added || forfeit;
+      forfeit_n_r      <= !forfeit;
     end
   end
 
@@ -175,6 +214,12 @@ module snz_packer_deficit
   snz_deficit_in_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deficit <= LIMIT) && (deficit >= -LIMIT));
+
+  snz_deficit_select_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (keep_level_r == (!added_r && !forfeit_r)) && (keep_plus_r == (added_r && !forfeit_r))
+        && (keep_level_n_r == !keep_level_r) && (keep_plus_n_r == !keep_plus_r)
+        && (forfeit_n_r == !forfeit_r));
 
   snz_deficit_take_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
