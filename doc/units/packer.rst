@@ -173,8 +173,8 @@ next clock these select one of the thermometers and shift it by the take, so
 the deficit above each group start offset is a select of registers, for a
 continuing turn and for a fresh turn alike. The selects are driven by decoded
 copies of the fresh turn and forfeit flags, one set for a held turn and an
-inverted set for a fresh turn, so the load of a flag is spread over several
-flops. The new level is formed from
+inverted set for a fresh turn, and each thermometer is shifted by its own copy
+of the take, so the load of these flags is spread over several flops. The new level is formed from
 registers only, by subtracting the take and adding the quantum ahead of the
 thermometers. A changed quantum takes effect one clock later.
 
@@ -239,6 +239,10 @@ The state of the unit is listed below. Every control register is reset by
    * - ``spent_r`` (per port)
      - 15, one-hot
      - Take of the last clock, still to be subtracted from the level
+   * - ``spent_one_r``, ``spent_two_n_r`` (per port)
+     - 15, 15
+     - Copies of ``spent_r`` that shift the thermometers of the level plus one
+       and (inverted) plus two quanta
    * - ``added_r``, ``forfeit_r`` (per port)
      - 1, 1
      - The port began a fresh turn in the last clock, or forfeited its deficit
@@ -320,8 +324,9 @@ The concurrent assertions below are placed at the end of the modules.
      - No take while the link is inactive
    * - ``snz_deficit_base_th_a``, ``snz_deficit_quanta_a``
      - The thermometers and the quantum sum kept beside the level match the level
-   * - ``snz_deficit_select_copy_a``
-     - The select copies match ``added_r`` and ``forfeit_r``
+   * - ``snz_deficit_select_copy_a``, ``snz_deficit_spent_copy_a``
+     - The select copies match ``added_r`` and ``forfeit_r``, and the take
+       copies match ``spent_r``
    * - ``snz_deficit_in_range_a``
      - The deficit stays within plus or minus 256 slots
 

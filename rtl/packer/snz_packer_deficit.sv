@@ -86,6 +86,14 @@ module snz_packer_deficit
   logic                          keep_plus_n_r;
   logic                          forfeit_n_r;
 
+  // The take of the last clock has one copy per thermometer it shifts. The
+  // copy for the level plus one quantum is reset by i_rst_n alone, which is
+  // safe because the take is zero while the link is down, and the copy for
+  // two quanta is inverted. Both differences keep synthesis from merging the
+  // copies with spent_r.
+  logic        [PAYLOAD_SLOTS:0] spent_one_r;
+  logic        [PAYLOAD_SLOTS:0] spent_two_n_r;
+
   // ---------------------------------------------------------------------------
   // Deficit above each offset
   // ---------------------------------------------------------------------------
@@ -106,8 +114,8 @@ module snz_packer_deficit
   logic [PAYLOAD_SLOTS:0] start_above;
 
   assign level_shifted    = above_after(level_above_r, spent_r);
-  assign plus_one_shifted = above_after(plus_one_above_r, spent_r);
-  assign plus_two_shifted = above_after(plus_two_above_r, spent_r);
+  assign plus_one_shifted = above_after(plus_one_above_r, spent_one_r);
+  assign plus_two_shifted = above_after(plus_two_above_r, ~spent_two_n_r);
 
   assign held_level       = {(PAYLOAD_SLOTS + 1) {keep_level_r}};
   assign held_plus        = {(PAYLOAD_SLOTS + 1) {keep_plus_r}};
@@ -144,6 +152,16 @@ module snz_packer_deficit
   assign quantum_above    = above_th(quantum);
   assign added            = i_active && i_fresh;
   assign forfeit          = i_done && (|(i_stop & start_above));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spent_one_r   <= TAKE_ONE;
+      spent_two_n_r <= ~TAKE_ONE;
+    end else begin
+      spent_one_r   <= i_take_onehot;
+      spent_two_n_r <= ~i_take_onehot;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,6 +238,10 @@ module snz_packer_deficit
     (keep_level_r == (!added_r && !forfeit_r)) && (keep_plus_r == (added_r && !forfeit_r))
         && (keep_level_n_r == !keep_level_r) && (keep_plus_n_r == !keep_plus_r)
         && (forfeit_n_r == !forfeit_r));
+
+  snz_deficit_spent_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (spent_one_r == spent_r) && (spent_two_n_r == ~spent_r));
 
   snz_deficit_take_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
