@@ -174,9 +174,9 @@ the deficit above each group start offset is a select of registers, for a
 continuing turn and for a fresh turn alike. The selects are driven by decoded
 copies of the fresh turn and forfeit flags, one set for a held turn and an
 inverted set for a fresh turn, and each thermometer is shifted by its own copy
-of the take, so the load of these flags is spread over several flops. The new level is formed from
-registers only, by subtracting the take and adding the quantum ahead of the
-thermometers. A changed quantum takes effect one clock later.
+of the take, so the load of these flags is spread over several flops. The new
+level is formed from registers only, by subtracting the take and adding the
+quantum ahead of the thermometers. A changed quantum takes effect one clock later.
 
 7.2.3.5 Pipeline and handshake
 ------------------------------
