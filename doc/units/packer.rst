@@ -412,17 +412,19 @@ The fill measured with seed 1 is given below.
 
 Every path of the selection starts at a register of the packer or at a queue
 output, which is a flop in the ingress, and ends at a register of the packer.
-The longest runs from the deficit registers through the deficit select, the run
-limit, the position network and the take to the selection stage, ``take_r``,
-``in_group_r`` and the small decision registers of the credit and the deficit.
-The take then reaches the ingress from ``take_r`` and lands only in the
-queue's next-state logic, so the loop through both units is broken into two
-register-to-register paths.
+The longest runs from the queue views and the deficit registers through the
+window and deficit selects, the run limit, the position network and the take
+to ``take_r``, ``in_group_r``, the turn state and the small decision registers
+of the credit and the deficit. The selection stage registers the codes that
+the position network forms, so it sits off this path. The take then reaches
+the ingress from ``take_r`` and lands only in the queue's next-state logic, so
+the loop through both units is broken into two register-to-register paths.
 
-The unit alone (``make synth-unit UNIT=snz_packer``, large build) fails
-600 MHz by 102.5 ps at the slow corner. The failing endpoints are the slot
-count and run lengths of the selection stage and the group flags, reached from
-``added_r`` of a deficit. The figures are given in the synthesis chapter.
+The unit alone (``make synth-unit UNIT=snz_packer``, large build, timed by a
+short script after synthesis) fails 600 MHz by 24.3 ps at the slow corner, on
+six bits of ``take_r``. These paths start at the queue view inputs with their
+input budget, and they end in the conversion of the one-hot take to the binary
+``o_q_take``. The figures are given in the synthesis chapter.
 
 7.2.8 Limits
 ============
