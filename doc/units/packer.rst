@@ -40,6 +40,10 @@ goes only to the selection stage, is shifted by an inverted copy
 (``flight_data_n_r``), so the control bits of the view see a light load. A port can take on
 consecutive clocks, up to 14 slots in every clock.
 
+The selection stage holds the run positions and the slot count as
+thermometers and the run lengths one-hot, as the position network forms them.
+The crossbar stage turns them into binary.
+
 The unit is built from the modules below.
 
 .. list-table::
@@ -167,9 +171,12 @@ two quanta. The late decisions of a clock land only in small registers: the
 take, whether the port began a fresh turn and whether it forfeited. In the
 next clock these select one of the thermometers and shift it by the take, so
 the deficit above each group start offset is a select of registers, for a
-continuing turn and for a fresh turn alike. The new level is formed from
-registers only, by subtracting the take and adding the quantum ahead of the
-thermometers. A changed quantum takes effect one clock later.
+continuing turn and for a fresh turn alike. The selects are driven by decoded
+copies of the fresh turn and forfeit flags, one set for a held turn and an
+inverted set for a fresh turn, and each thermometer is shifted by its own copy
+of the take, so the load of these flags is spread over several flops. The new
+level is formed from registers only, by subtracting the take and adding the
+quantum ahead of the thermometers. A changed quantum takes effect one clock later.
 
 7.2.3.5 Pipeline and handshake
 ------------------------------
@@ -232,9 +239,18 @@ The state of the unit is listed below. Every control register is reset by
    * - ``spent_r`` (per port)
      - 15, one-hot
      - Take of the last clock, still to be subtracted from the level
+   * - ``spent_one_r``, ``spent_two_n_r`` (per port)
+     - 15, 15
+     - Copies of ``spent_r`` that shift the thermometers of the level plus one
+       and (inverted) plus two quanta
    * - ``added_r``, ``forfeit_r`` (per port)
      - 1, 1
      - The port began a fresh turn in the last clock, or forfeited its deficit
+   * - ``keep_level_r``, ``keep_plus_r``, ``keep_level_n_r``, ``keep_plus_n_r``,
+       ``forfeit_n_r`` (per port)
+     - 1 each
+     - Copies of ``added_r`` and ``forfeit_r`` that select the thermometers,
+       for a held turn and (inverted) for a fresh turn
    * - ``base_r``, ``base_th_r`` (per stream)
      - 11, 59
      - Credit base and its thermometer
@@ -245,9 +261,10 @@ The state of the unit is listed below. Every control register is reset by
      - 11, 11
      - Last far freed count, and the delta to be added to the base
    * - ``s1_*``
-     - 7,708 (large)
+     - 7,802 (large)
      - Selection stage: the 14-slot window of every port past its take in flight,
-       run positions and lengths
+       run positions (thermometer), run lengths (one-hot) and the slot count
+       (thermometer)
    * - ``out_r``, ``skid_r``
      - 1,950 each
      - Output payload and skid entry
@@ -307,6 +324,9 @@ The concurrent assertions below are placed at the end of the modules.
      - No take while the link is inactive
    * - ``snz_deficit_base_th_a``, ``snz_deficit_quanta_a``
      - The thermometers and the quantum sum kept beside the level match the level
+   * - ``snz_deficit_select_copy_a``, ``snz_deficit_spent_copy_a``
+     - The select copies match ``added_r`` and ``forfeit_r``, and the take
+       copies match ``spent_r``
    * - ``snz_deficit_in_range_a``
      - The deficit stays within plus or minus 256 slots
 
@@ -392,17 +412,19 @@ The fill measured with seed 1 is given below.
 
 Every path of the selection starts at a register of the packer or at a queue
 output, which is a flop in the ingress, and ends at a register of the packer.
-The longest runs from the deficit registers through the deficit select, the run
-limit, the position network and the take to the selection stage, ``take_r``,
-``in_group_r`` and the small decision registers of the credit and the deficit.
-The take then reaches the ingress from ``take_r`` and lands only in the
-queue's next-state logic, so the loop through both units is broken into two
-register-to-register paths.
+The longest runs from the queue views and the deficit registers through the
+window and deficit selects, the run limit, the position network and the take
+to ``take_r``, ``in_group_r``, the turn state and the small decision registers
+of the credit and the deficit. The selection stage registers the codes that
+the position network forms, so it sits off this path. The take then reaches
+the ingress from ``take_r`` and lands only in the queue's next-state logic, so
+the loop through both units is broken into two register-to-register paths.
 
-The unit alone (``make synth-unit UNIT=snz_packer``, large build) fails
-600 MHz by 102.5 ps at the slow corner. The failing endpoints are the slot
-count and run lengths of the selection stage and the group flags, reached from
-``added_r`` of a deficit. The figures are given in the synthesis chapter.
+The unit alone (``make synth-unit UNIT=snz_packer``, large build, timed by a
+short script after synthesis) fails 600 MHz by 24.3 ps at the slow corner, on
+six bits of ``take_r``. These paths start at the queue view inputs with their
+input budget, and they end in the conversion of the one-hot take to the binary
+``o_q_take``. The figures are given in the synthesis chapter.
 
 7.2.8 Limits
 ============
