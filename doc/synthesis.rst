@@ -259,7 +259,7 @@ Module               Build  Target                                      Worst   
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
 ``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0    2,798      616     436.3       0     93
                             with the small parameters
-``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,          -102.5     -3436.3  211,171   12,768   25767.5       0      -
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,           -24.3       -99.8  206,254   13,002   25643.4       0      -
                             timed by a short script (see below)
 ``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          145.1         0.0  111,841    8,331   13899.2       0      -
                             ``UNIT_PARAMS="NUM_PORTS 2
@@ -315,7 +315,7 @@ hierarchical run maps the lane receiver and each lane's aligner separately
 and leaves no buffer tree across their boundary, so that net alone takes
 1.2 ns. In the small build the same net has a fanout of 68 and the unit meets
 the clock with 128.0 ps. Registering the capture decision per lane, or
-buffering the net as placement does, has not been tried.
+buffering the net as placement does, is discussed in section 11.8.
 
 The link manager meets every unit budget with its outputs registered. Its
 worst path runs from the link enable register to the configuration output
@@ -348,30 +348,33 @@ the run selection to ``o_str_pop`` (budget 750 ps). The worst register output
 has 141.4 ps of slack against the 250 ps unit budget, and register to register
 the egress has 940.4 ps.
 
-The packer fails the clock by 102.5 ps on 68 endpoints. Its flow timing run
-(``syn/sta.tcl``) was stopped unfinished after 17 minutes, so its row was
-timed by a short OpenROAD script on the netlist of the same run. The
-script reads the ASAP7 slow-corner (RVT, SS) libraries, the synthesized
-database and its constraints, leaves out paths from ``i_rst_n`` as the flow
-does, and calls ``report_wns``, ``report_tns`` and ``report_checks``. The
-cell, flip-flop and area counts come from the same script, counted as the
-flow counts them. The run took about 26 minutes of synthesis on the loaded
-machine and about 9 minutes of timing, and no run time is given in the
-table. The small-build packer row was timed by the same script. The five
-worst endpoints of the large build are listed below. Every one starts at
-``added_r`` of the deficit of port 1.
+The packer fails the clock by 24.3 ps on 6 endpoints. Its flow timing run
+(``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by a
+short OpenROAD script on the netlist of the same run. The script reads the
+ASAP7 slow-corner (RVT, SS) libraries, the synthesized database and its
+constraints, leaves out paths from ``i_rst_n`` as the flow does, and calls
+``report_wns``, ``report_tns`` and ``report_checks``. The cell, flip-flop and
+area counts come from the same script, counted as the flow counts them. The
+large run took about 18 minutes of synthesis and 3 minutes of timing, and no
+run time is given in the table. The small-build packer row was timed by the
+same script on the RTL before the last packer change. The worst endpoints of
+the large build are listed below. Each is a bit of the registered take
+(``take_r``, which drives ``o_q_take``).
 
 ==============================  ========  ==========================================================
-Endpoint                        Slack     Path
+Endpoint                        Slack     Start point
                                 (ps)
 ==============================  ========  ==========================================================
-``s1_count_r[1]``               -102.5    ``added_r`` through the deficit select, the run limit of
-                                          port 1, the position network and the slot count
-``s1_len_r[8]``                  -99.3    The same to the run length of port 2
-``s1_len_r[10]``                 -93.4    The same to the run length of port 2
-``s1_count_r[2]``                -91.7    The same to the slot count
-``in_group_r[2]``                -91.7    The same to the group flag of port 2
+``take_r[12]``                  -24.3     ``i_q_avail[10]``, a queue view input at its 250 ps budget
+``take_r[15]``                  -23.8     ``i_q_avail[10]``
+``take_r[13]``                  -23.6     ``i_q_avail[10]``
+``take_r[14]``                  -22.1     ``i_q_avail[10]``
+``take_r[6]``                    -3.0     ``i_q_grp_valid[44]``
+``take_r[7]``                    -3.0     ``i_q_grp_valid[44]``
 ==============================  ========  ==========================================================
+
+The worst path that starts at a register has +90.1 ps, and the worst path
+into the selection stage +69.9 ps.
 
 11.6 Full large build
 =====================
@@ -445,27 +448,31 @@ the lane unit and was stopped after 17 minutes on the packer, where
 11.8 Failing paths and not run
 ==============================
 
-The packer fails on the selection path from its own registers through the
-deficit select, the run limit, the position network and the take to the
-selection stage (-102.5 ps). The run of the RTL before the present structure
-failed by 256.7 ps from the current port through the same logic to a deficit
-register. The current port fanned out through a buffer chain of about 350 ps
-to the fresh flags of every deficit and to the round-robin order of the
-position network, and the take fanned out again to every deficit register.
-The fresh flags and the order are now registered per port, and a deficit keeps
-only the take, the fresh turn and the forfeit of a clock in small registers.
-
-The worst packer path now starts at ``added_r``, which reaches the selects of
-the deficit through a chain of four buffers and an inverter (about 210 ps),
-and ends in the binary slot count and run lengths of the selection stage,
-about 370 ps after the position network. Two steps remain, and neither has
-been made. The count and the lengths can be registered as the one-hot and
-thermometer codes that the network already forms and converted in the
-crossbar stage, which has slack. The load of ``added_r`` can be split over
-copies of the register.
+The packer fails only on the paths from its queue view inputs, which
+arrive 250 ps after the edge, through the run selection to the binary take
+register ``take_r`` (-24.3 ps). Three restructurings brought it there. The
+first run of the registered take failed by 256.7 ps from the current port,
+which fanned out through a buffer chain of about 350 ps to the fresh flags of
+every deficit and to the round-robin order of the position network, and the
+take fanned out again to every deficit register. The fresh flags and the
+order are now registered per port, and a deficit keeps only the take, the
+fresh turn and the forfeit of a clock in small registers (-102.5 ps). Then
+the slot count and run lengths of the selection stage were registered as the
+one-hot and thermometer codes that the network forms and converted in the
+crossbar stage, and the deficit's select flags and last take were split over
+copies of their registers (-24.3 ps). The take itself must stay binary,
+because the ingress reads it as a count. It can be formed as a late choice
+between the stop count and 14 minus the position, which are ready earlier,
+and the same can be done for the group flag. That step has not been made.
 
 The lane unit of the large build fails on its deskew capture net (section
-11.5), and the egress of the large build misses its listed exception by
+11.5). A second form, not kept, computed the capture a clock ahead from the
+next-state flags of every lane and gave each aligner its own capture
+register. It removed the slow net but failed by 319.7 ps (total
+-21,773.1 ps, 69 endpoints, 248,602 cells), because the lane input words and
+the fail map then pass through the lock logic and the 68-lane reduction in
+one clock. Capturing a clock later from registered flags and loading the
+skew less one has not been built. The egress of the large build misses its listed exception by
 6.9 ps in one of its two runs.
 
 The items below were not run, and no figure in this section stands for them.

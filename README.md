@@ -109,7 +109,7 @@ build unless named) and `make synth-small`.
 |--------|------------------------|-------|--------|
 | `snz_cxs_ingress` (one of four) | +44.3 ps | 183,778 | 0 |
 | `snz_cxs_egress` (one of four) | +47.8 ps, and -6.9 ps in a second run | 5,534 | 0 |
-| `snz_packer` | -102.5 ps (netlist timed by a short script) | 211,171 | 0 |
+| `snz_packer` | -24.3 ps (netlist timed by a short script), +145.1 ps (small, before the last packer change) | 206,254 | 0 |
 | `snz_unpacker` | +92.1 ps | 646,178 | 72 |
 | `snz_link_tx` | +41.6 ps | 50,020 | 8 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
