@@ -15,11 +15,13 @@ The failing tests are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-None known                                      Every test of make test passed in the last run of .ci/run. The test
-                                                review_retrain_sideband, which failed at seeds 3, 4, 7 and 8 when the
-                                                transmit link layer stopped on the asker's first RETRAIN clock, passes
-                                                since the request step keeps flits flowing until the far side has
-                                                entered the round (link manager chapter, section 5.4).
+parity_egr_ctrl, large build, seed 2 (make      Fails in make regress, not in make test (seed 1). After the egress parity
+regress)                                        error of die B port 3 in traffic, the test stops the upstream of ingress 3
+                                                and writes quarantine_clear, which resets the ingress too. The ingress
+                                                then gives its open group a group end on its last queued packet, as
+                                                section 2.4.5 and the registers chapter require, but the reference model
+                                                does not apply that rule and expects no group end. The packet data is
+                                                intact. The fix belongs in the model and the test, and is not made.
 ==============================================  ==========================================================================
 
 10.2 Targets and sign-off
