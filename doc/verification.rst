@@ -568,6 +568,7 @@ Small build                64     1 to 10   640    640     0       102 min
 Large build                68     1         5      5       0       1 min
 Small build, review tests  3      1 to 10   30     26      4       2.8 min
 Large build, review tests  3      1 to 10   30     26      4       3.8 min
+Large build, second run    74     1 and 2   101    99      2       about 70 min
 =========================  =====  ========  =====  ======  ======  ===========
 
 Of the large build, only the first five health tests ran with seed 1 before
@@ -576,6 +577,20 @@ review_retrain_sideband at seeds 3, 4, 7 and 8 in each build, the known
 failure of section 10.1, and every other run passed. The slowest small runs
 took 244 s (target2) and 315 s (reg_link_counters, on the loaded machine),
 and the 640 small runs took 10,237 s together.
+
+A second run of the large build was made with ``BUILDS=large``, three runs
+at a time and ``STOP_AT`` about 70 minutes after the build, on the tree with
+the registered NAK-sent flag and the restructured packer but before the
+retrain request change and the last packer change, and on a machine loaded by
+CI and synthesis. It ran every test with seed 1 and 27 tests with seed 2, and
+639 runs were not started. Two runs failed. reg_port_counters with seed 1
+reached the 900 s limit without a verdict, while the same test and seed
+passed in 135 s in CI on the present tree. parity_egr_ctrl with seed 2 fails
+on the present tree too (section 10.1): the quarantine clear gives the open
+group of the ingress its group end, as specified, and the reference model
+does not expect it. After the retrain request change, review_retrain_sideband
+was run with seeds 1 to 10 in both builds of the present tree by the same
+script, and all 20 runs passed.
 
 Over seeds 1 to 10 every test that sends packets through the ingress
 monitors printed ten different ``stimulus`` lines. The register tests

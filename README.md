@@ -93,7 +93,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.7 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
-| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 35, 31, 4 (known failure, section 10.1), 675 runs not made | 670, 666, 4 (known failure, section 10.1) | `make regress` |
+| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 136, 130, 6 (4 of the retrain test before its fix, 2 in section 12.3.5), 639 runs not made | 670, 666, 4 (the retrain test before its fix) | `make regress` |
 
 The two directions of the link are measured separately, and the figures
 with two values give both. All figures use an acknowledgment round trip of
