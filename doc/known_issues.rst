@@ -137,11 +137,16 @@ Credit error counts                             Flits, returns and grants beyond
                                                 control-error event (the parity_ctrl field) together with the
                                                 quarantines, as the interface specifies, so software cannot tell them
                                                 apart from the counters alone.
-Seeds                                           make regress ran every small-build test with seeds 1 to 10 (640 runs, all
-                                                passed) but only five large-build tests with seed 1 (all passed) before
-                                                its stop time, so 675 large-build runs were not made. The three review
-                                                tests ran with seeds 1 to 10 in both builds (60 runs, the 8 failures of
-                                                section 10.1).
+Seeds                                           make regress has run every small-build test with seeds 1 to 10 (640
+                                                runs, all passed), but the large build only in part: in two runs stopped
+                                                at their stop times, every test with seed 1 and 27 with seed 2, on a tree
+                                                before the latest changes, and the review tests with seeds 1 to 10 (section
+                                                12.3.5). 639 large-build runs have not been made. In the second run
+                                                reg_port_counters reached the 900 s limit with seed 1 on the loaded
+                                                machine, and the same test and seed passed in CI on the present tree.
+CI on two cores                                 .ci/run restricted to two cores was measured (4,179 s) before the builds
+                                                were instrumented for coverage, and not since. The estimate for the
+                                                present CI is 5,120 s (section 12.6).
 Seed reach                                      apb_regs, reg_meet, reg_port_counters and reg_reset run the same sequence
                                                 at every seed, and reg_link_down one of two, so their extra seeds repeat
                                                 the same check with other data values at most. The PHY of direction A to
