@@ -776,8 +776,14 @@ test step, and about one minute for the report, the two CI runs above would
 take about 1,830 s with ``JOBS=8`` and 5,120 s with ``JOBS=2``. This is the
 estimate on which CI was changed.
 
-A full ``.ci/run`` with instrumented builds, ``JOBS=8``, in a fresh clone
-with an empty home folder, passed in 3,324 s: 2,365 s for lint, elaboration,
+A full ``.ci/run`` of the present tree with instrumented builds, ``JOBS=8``,
+in a fresh clone with an empty home folder, passed in 2,271 s: 1,684 s for
+lint, elaboration, tests and proofs (206 passed, 0 failed, 8 of 8 proofs),
+then the mutants (28 killed, none survived) and the coverage report (1,356 of
+1,387 lines, 97.8 %, 661 of 674 branches, 98.1 %, and 131 of 131 bins). The
+machine carried a layout and a few single-core jobs at a load average of 8 to
+12. An earlier run of the tree before the last packer change, with
+instrumented builds, passed in 3,324 s: 2,365 s for lint, elaboration,
 tests and proofs (206 passed, 0 failed, 8 of 8 proofs), 950 s for the mutants
 (28 killed, none survived) and 9 s for the coverage report. The machine was
 shared with two unit syntheses, a layout, a top-level regression of three
@@ -926,11 +932,13 @@ in the changes above (the small runs other than the coverage tests counted a
 far pool as full only at its last slot), and ``make coverage`` has not yet
 run on the present tree in one piece.
 
-CI then ran every test of ``make test`` on instrumented builds of the present
-tree and read the coverage from those runs (``.ci/run``, which calls ``make
-coverage-report COV_DIR=build``). That report passed: 1,327 of 1,358 RTL
-lines (97.7 %), 665 of 678 branches (98.1 %) and all 131 cover point bins,
-with no exclusion. The 31 uncovered lines are in ``snz_link_fsm`` (14),
+CI then ran every test of ``make test`` on instrumented builds and read the
+coverage from those runs (``.ci/run``, which calls ``make coverage-report
+COV_DIR=build``). On the present tree that report passed with 1,356 of 1,387
+RTL lines (97.8 %), 661 of 674 branches (98.1 %) and all 131 cover point
+bins, with no exclusion. On the tree before the last packer change it gave
+1,327 of 1,358 lines, 665 of 678 branches and 131 bins, and its 31 uncovered
+lines are in ``snz_link_fsm`` (14),
 ``snz_link_tx`` (6), ``snz_lane_rx`` (4), ``snz_cxs_egress`` (2),
 ``snz_lane_align`` (2), ``snz_link_regs`` (2) and
 ``snz_cxs_ingress_activation`` (1). They have not been examined.

@@ -92,7 +92,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.71 %, 96.64 % | `make test` (top test `target2`) |
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
-| RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.7 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
+| RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 136, 130, 6 (4 of the retrain test before its fix, 2 in section 12.3.5), 639 runs not made | 670, 666, 4 (the retrain test before its fix) | `make regress` |
 
 The two directions of the link are measured separately, and the figures
@@ -150,7 +150,7 @@ handshake and 8,278,012 states of go-back-N, and 15 planted protocol faults
 are each caught by the check they name.
 
 `.ci/run` runs its tests on instrumented builds and reports coverage from
-them. It passed in 3,324 s on eight cores shared with other jobs at a load
-average of 10 to 31 (section 12.6 of the datasheet). Before the builds were
+them. It passed in 2,271 s on eight cores shared with other jobs at a load
+average of 8 to 12 (section 12.6 of the datasheet). Before the builds were
 instrumented it passed in 1,462 s on eight cores and in 4,179 s restricted
 to two cores, and the instrumented two-core run has not been repeated.
