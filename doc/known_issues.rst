@@ -54,10 +54,10 @@ Full-size synthesis                             make synth has no result for the
                                                 total -4,859,842.0 ps, 1,784,728 cells and 80 macros, 362,148 um2, every
                                                 worst path in the take loop that the present RTL breaks (section 11.6).
                                                 The full small build (make synth-small) meets the clock (+63.2 ps).
-make pnr and hold                               make pnr has laid out only snz_cxs_egress, which meets every sign-off
-                                                check at both corners. snz_link_mgr was stopped in detailed routing
-                                                (2,712 violations left) because it could not finish in the time given,
-                                                snz_link_rx and snz_link_tx (planned whole) were not run, and
+make pnr and hold                               make pnr has laid out snz_cxs_egress and snz_link_mgr (the latter on the
+                                                RTL before its transmit retrain output), and both meet every sign-off
+                                                check at both corners. snz_link_rx and snz_link_tx (planned whole) were
+                                                not run, and
                                                 snz_cxs_ingress, snz_packer, snz_unpacker and snz_lane have no layout
                                                 size under 40,000 cells and are not in the plan (section 11.9).
 Gate-level netlist test                         make gate-test has not run to its end. The small-build netlist has 867,482

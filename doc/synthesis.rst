@@ -625,6 +625,7 @@ Unit                Util.  Die          WC setup      WC hold       BC setup    
                     (%)    (um)                                                                 nets           (min)
 ==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
 ``snz_cxs_egress``  44.7   48.3 x 48.3  +50.5 / 0.0   +64.5 / 0.0   +178.7 / 0.0  +23.1 / 0.0   0         0    43
+``snz_link_mgr``    42.0   70.1 x 70.1  +70.2 / 0.0   +54.3 / 0.0   +169.2 / 0.0  +26.7 / 0.0   0         0    120
 ==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
 
 The egress layout passes every check of section 11.9.1. Its worst setup path
@@ -636,21 +637,18 @@ minutes and left 1,328 violations after its first pass and none after its
 last. Utilization is the cell area over the core area after finishing,
 against 40 % at the floorplan.
 
-The link manager layout (``make pnr UNIT=snz_link_mgr``, 13,562 cells, a
-70.1 x 70.1 um die) has no final figures. After global routing the flow
-estimated +64.9 ps of setup and +26.6 ps of hold slack, the worse of the two
-corners, with no violation for its repair to fix, and 42 % utilization. It
-was stopped after 74 minutes in the second pass of detailed routing, because
-routing could not finish in the time given to layout. The router had left
-3,657 violations after its first pass and 2,712 when it was stopped, and
-global routing alone had taken 17 minutes on the loaded machine.
+The link manager layout passes every check of section 11.9.1 in its second
+attempt, run with ``NUM_CORES=3`` on the RTL before the transmit retrain
+output was added (13,562 cells; the output adds 22 cells). Detailed routing
+left 3,657 violations after its first pass and none after its last. The first
+attempt, with ``NUM_CORES=2`` on a more heavily loaded machine, was stopped
+after 74 minutes in the second pass of detailed routing.
 
 The units below have not been laid out.
 
 =====================  ===============================================================
 Unit                   State
 =====================  ===============================================================
-``snz_link_mgr``       Stopped in detailed routing, as described above
 ``snz_link_rx``        In the plan, not run
 ``snz_link_tx``        In the plan, not run
 ``snz_cxs_ingress``,   Not in the plan (section 11.9.3)

@@ -129,11 +129,11 @@ cells. The egress (5,534 cells) and the link manager (13,562 cells) are
 planned whole. The receive and transmit link layers (43,400 and 50,020 cells)
 are planned whole because no parameter reduces their flit datapath. The
 ingress, packer, unpacker and lane have no size under 40,000 cells yet and
-are not in the plan. Only the egress has been laid out so far, with every
-net routed, no router DRC violation and positive setup and hold slack at
-both corners at 600 MHz (+50.5 ps setup at the slow corner, +23.1 ps hold at
-the fast corner). The link manager layout was stopped in detailed routing
-because it could not finish in the time given. Section 11.9 of the datasheet
+are not in the plan, because their small builds are still above it. The
+egress and the link manager have been laid out, each with every net routed,
+no router DRC violation and positive setup and hold slack at both corners at
+600 MHz (egress +50.5 ps setup at the slow corner and +23.1 ps hold at the
+fast corner, link manager +70.2 ps and +26.7 ps). Section 11.9 of the datasheet
 gives the plan and the results.
 
 `make formal` proves eight properties of the CXS port credits, the packer
