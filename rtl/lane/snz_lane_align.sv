@@ -176,13 +176,13 @@ module snz_lane_align
   // arrives, that count is the delay this lane needs.
   logic               seen_r;
   logic [DELAY_W-1:0] skew_r;
+  logic               load_r;
   logic [DELAY_W-1:0] delay_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seen_r  <= 1'b0;
-      skew_r  <= '0;
-      delay_r <= '0;
+      seen_r <= 1'b0;
+      skew_r <= '0;
     end else begin
       if (!i_measure) begin
         seen_r <= 1'b0;
@@ -193,14 +193,29 @@ module snz_lane_align
       end else if (seen_r && (skew_r != '1)) begin
         skew_r <= skew_r + 1'b1;
       end
-      if (i_capture) begin
-        delay_r <= seen_r ? skew_r : '0;
-      end
     end
   end
 
   assign o_arrived  = seen_r || aligned_marker_r;
   assign o_overflow = seen_r && (skew_r > DELAY_W'(DESKEW_CLOCKS));
+
+  // ---------------------------------------------------------------------------
+  // Delay load
+  // ---------------------------------------------------------------------------
+  // The capture decision is registered here before it loads the delay,
+  // because as one net it would fan out to the delay registers of every lane.
+  // By the load the skew has counted one more clock, which is taken off.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r  <= 1'b0;
+      delay_r <= '0;
+    end else begin
+      load_r <= i_capture;
+      if (load_r) begin
+        delay_r <= seen_r ? skew_r - 1'b1 : '0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Deskew FIFO

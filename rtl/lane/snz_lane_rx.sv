@@ -152,13 +152,15 @@ module snz_lane_rx
     end
   end
 
-  // The deskewed words of the clock after a capture still used the old
-  // delays, so the settle check skips that clock.
+  // Settle check skips two clocks of old delays after a capture
+  logic loaded_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_r <= 1'b0;
+      loaded_r  <= 1'b0;
     end else begin
       capture_r <= capture;
+      loaded_r  <= capture_r;
     end
   end
 
@@ -186,7 +188,7 @@ module snz_lane_rx
         DESKEW_SETTLE: begin
           if (!all_locked) begin
             deskew_nxt = DESKEW_WAIT;
-          end else if (!capture_r && any_word_marker) begin
+          end else if (!capture_r && !loaded_r && any_word_marker) begin
             deskew_nxt = all_word_marker ? DESKEW_DONE : DESKEW_WAIT;
           end
         end
