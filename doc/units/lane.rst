@@ -94,24 +94,31 @@ appears again at that offset exactly 32 clocks later, with no marker in
 between. Until the lanes are deskewed, a locked lane that misses a marker
 returns to the search.
 
-Deskew starts when every used lane is locked and no marker has been seen on
-a used lane for 16 clocks, so the measurement always begins ahead of the
-first marker of a period. Each lane then counts the clocks since its own
-marker. When the marker of the last lane arrives, that count becomes the
-delay of the lane, and the last lane gets a delay of zero. A measurement in
-which a lane has waited more than 9 clocks is abandoned and repeated. The
-unit accepts lane delays that differ by up to 8 whole clocks plus any bit
-offset, which can make the words of one lane complete up to 9 clocks after
-those of another.
+Deskew starts when every used lane is locked and no marker has been seen on a
+used lane for 16 clocks, so the measurement always begins ahead of the first
+marker of a period. Each lane then counts the clocks since its own marker.
+When the marker of the last lane arrives, that count becomes the delay of the
+lane, and the last lane gets a delay of zero. The receiver decides this
+capture from the registered flags of the lanes, and every lane registers the
+decision before it loads its delay, so no net drives the delay registers of
+all lanes. The delays are therefore loaded one clock after the last marker,
+when each count has advanced by one, and the count is loaded less one. A
+measurement in which a lane has waited more than 9 clocks is abandoned and
+repeated. The unit accepts lane delays that differ by up to 8 whole clocks
+plus any bit offset, which can make the words of one lane complete up to 9
+clocks after those of another.
 
 Each lane writes its aligned word and a marker flag into a 9-entry flop FIFO
 at a shared write pointer and reads it ``delay`` entries behind. A delay of
 zero bypasses the FIFO. Once the deskewed markers of every used lane appear
-in the same clock, ``o_rx_aligned`` is asserted in the next clock. It stays
-asserted while the receive mode is ALIGN or DATA and is cleared by any other
-mode. It is registered from the next state of the deskew control, as
-``o_rx_prbs_fail`` is from the next lock and count of its checker, so every
-output of the unit leaves from a register.
+in the same clock, ``o_rx_aligned`` is asserted in the next clock. This check
+ignores the deskewed words of the two clocks after the capture, which still
+used the old delays. The markers it waits for are those of the next marker
+period, 32 clocks after the capture, so the late delay load does not defer
+``o_rx_aligned``. It stays asserted while the receive mode is ALIGN or DATA
+and is cleared by any other mode. It is registered from the next state of the
+deskew control, as ``o_rx_prbs_fail`` is from the next lock and count of its
+checker, so every output of the unit leaves from a register.
 
 The deskewed words pass through the inverse map, where logical lane ``i``
 takes the physical lane selected for it by ``i_rx_fail_map``. In the small
@@ -200,4 +207,8 @@ A monitor decodes the transmitted lanes by the striping, map and alignment
 rules above and checks each flit against the testbench's own copy of what
 it sent. The receive checker compares every received flit with that copy, in
 order, and checks the valid cadence and, in the large build, the latencies
-of section 7.6.5. Eight runs are made per seed in both builds.
+of section 7.6.5. It also checks that ``o_rx_aligned`` rises exactly three
+marker periods plus the worst lane arrival plus 3 clocks after the first
+marker on the wire: the first marker is the candidate, the second confirms
+the lock, the third is measured and the deskewed markers of the fourth
+complete the alignment. Eight runs are made per seed in both builds.

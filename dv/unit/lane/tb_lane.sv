@@ -254,6 +254,8 @@ module tb_lane;
   longint    last_rx_valid = -1;
   bit        rx_started = 1'b0;
   int        worst_arrival = 0;
+  longint    first_marker_clock = -1;
+  longint    aligned_clock = -1;
 
   function automatic flit_t random_flit();
     flit_t f;
@@ -318,6 +320,7 @@ module tb_lane;
       if (all_marker) begin
         if (mon_phase >= 0) check(mon_phase == 0, $sformatf("marker at phase %0d", mon_phase));
         mon_phase = 0;
+        if (first_marker_clock < 0) first_marker_clock = cyc;
       end else begin
         if (mon_phase == 0) check(1'b0, $sformatf("marker missing after 32 clocks at %0d", cyc));
         check(all_zero, $sformatf("alignment pattern not zero at %0d", cyc));
@@ -399,6 +402,7 @@ module tb_lane;
     if (rst_n) begin
       monitor_tx(tx_lane);
       check_rx();
+      if (rx_aligned && aligned_clock < 0) aligned_clock = cyc;
     end
     rx_lane <= phy.step(tx_lane, cyc);
     if (driving && tick && tx_mode == LANE_DATA) begin
@@ -497,6 +501,8 @@ module tb_lane;
     worst_arrival = phy.worst_arrival(map);
 
     // Alignment
+    first_marker_clock = -1;
+    aligned_clock      = -1;
     tx_mode <= LANE_ALIGN;
     rx_mode <= LANE_ALIGN;
     waited = 0;
@@ -508,6 +514,14 @@ module tb_lane;
     if (!rx_aligned) begin
       $display("  locked %b used %b deskew %0d", dut.u_rx.locked, dut.u_rx.used_r, dut.u_rx.deskew_r);
     end
+
+    // The first marker is the candidate, the second confirms the lock, the
+    // third period is measured and the deskewed markers of the fourth set
+    // o_rx_aligned, as every word, RX_LATENCY clocks after the last lane.
+    wait_clocks(1);
+    check(aligned_clock == first_marker_clock + 3 * ALIGN_PERIOD + worst_arrival + RX_LATENCY,
+          $sformatf("run %0d: aligned %0d clocks after the first marker, expected %0d", index,
+                    aligned_clock - first_marker_clock, 3 * ALIGN_PERIOD + worst_arrival + RX_LATENCY));
     wait_clocks($urandom_range(40));
 
     // Data
