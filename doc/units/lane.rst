@@ -207,8 +207,9 @@ A monitor decodes the transmitted lanes by the striping, map and alignment
 rules above and checks each flit against the testbench's own copy of what
 it sent. The receive checker compares every received flit with that copy, in
 order, and checks the valid cadence and, in the large build, the latencies
-of section 7.6.5. It also checks that ``o_rx_aligned`` rises exactly three
-marker periods plus the worst lane arrival plus 3 clocks after the first
-marker on the wire: the first marker is the candidate, the second confirms
-the lock, the third is measured and the deskewed markers of the fourth
-complete the alignment. Eight runs are made per seed in both builds.
+of section 7.6.5. It also checks that ``o_rx_aligned`` rises exactly
+``3 * 32 + A + 3`` clocks after the first marker on the wire, where ``A`` is
+the latest arrival of a used lane (its whole clocks, plus one with a bit
+offset). The first marker is the candidate, the second confirms the lock,
+the third is measured and the deskewed markers of the fourth complete the
+alignment. Eight runs are made per seed in both builds.
