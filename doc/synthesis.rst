@@ -275,8 +275,8 @@ Module               Build  Target                                      Worst   
 ``snz_link_rx``      Large  ``make synth-unit UNIT=snz_link_rx``           147.9         0.0   43,400    8,531    7295.2       0    387
 ``snz_link_rx``      Small  ``make synth-unit UNIT=snz_link_rx``           148.3         0.0   43,723    8,549    7317.9       0    686
                             ``UNIT_PARAMS="RETRY_DEPTH 32"``
-``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``             -226.7    -57079.4  249,029   40,667   35123.9       0   5024
-``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0   78,213   15,215   11418.0       0   1152
+``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``              128.0         0.0  247,833   40,736   35108.7       0   3118
+``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0   78,684   15,233   11469.5       0    519
                             ``UNIT_PARAMS="DATA_LANES 16
                             SPARE_LANES 1 BEATS 4"``
 ``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          120.5         0.0   13,584    2,088    1868.7       0    191
@@ -306,16 +306,30 @@ Register to register it has 251.6 ps, from the head end register to the
 address of a bank macro. Its 72 macros are ``fakeram7_64x256``, 18 per stream
 in two banks.
 
-The lane unit meets the clock in the small build and fails it in the large
-build by 226.7 ps on 272 endpoints. Every failing path runs from the marker
-flags of the lanes through the reduction that decides the deskew capture
-(about 555 ps) to the enable of the delay registers of all 68 lanes. The
-capture is one net of fanout 275, driven by a single inverter, because the
-hierarchical run maps the lane receiver and each lane's aligner separately
-and leaves no buffer tree across their boundary, so that net alone takes
-1.2 ns. In the small build the same net has a fanout of 68 and the unit meets
-the clock with 128.0 ps. Registering the capture decision per lane, or
-buffering the net as placement does, is discussed in section 11.8.
+The lane unit meets the clock in both builds with 128.0 ps, on the
+registered PRBS fail outputs (``o_rx_prbs_fail``) against the 250 ps unit
+budget. The receiver decides the deskew capture from the registered flags of
+the lanes, and every aligner registers the decision (``load_r``) before it
+loads its delay registers a clock later, which delays neither the data nor
+``o_rx_aligned`` (section 7.6.4). The decision arrives after the
+68-lane reduction at 543.2 ps and reaches the 68 aligner registers through
+one inverter in 233.5 ps, with 779.0 ps of slack. The hierarchical run maps
+the receiver and each aligner separately and puts no buffer tree on the nets
+between them, and the slowest of these nets is the shared lock check (fan-out
+135). Register to register the unit has 365.6 ps, from the deskew state
+through that net to the lock register of an aligner, and input to register
+332.3 ps, from ``i_rx_mode`` on the same path. Timing took 29 of the
+52 minutes of the run, and the short script described for the packer below
+gave the same figures on the same netlist.
+
+Two earlier forms of the lane unit failed in the large build. With the
+capture decision driving the delay registers of all 68 lanes directly, one
+net of fan-out 275 took 1.2 ns and the unit failed by 226.7 ps (total
+-57,079.4 ps, 272 endpoints, 249,029 cells, 5024 s). Computing the capture a
+clock ahead from the next-state flags of every lane, with a capture register
+per aligner, removed that net but failed by 319.7 ps (total -21,773.1 ps, 69
+endpoints, 248,602 cells), because the lane input words and the fail map then
+passed through the lock logic and the 68-lane reduction in one clock.
 
 The link manager meets every unit budget with its outputs registered. Its
 worst path runs from the link enable register to the configuration output
@@ -465,14 +479,7 @@ because the ingress reads it as a count. It can be formed as a late choice
 between the stop count and 14 minus the position, which are ready earlier,
 and the same can be done for the group flag. That step has not been made.
 
-The lane unit of the large build fails on its deskew capture net (section
-11.5). A second form, not kept, computed the capture a clock ahead from the
-next-state flags of every lane and gave each aligner its own capture
-register. It removed the slow net but failed by 319.7 ps (total
--21,773.1 ps, 69 endpoints, 248,602 cells), because the lane input words and
-the fail map then pass through the lock logic and the 68-lane reduction in
-one clock. Capturing a clock later from registered flags and loading the
-skew less one has not been built. The egress of the large build misses its listed exception by
+The egress of the large build misses its listed exception by
 6.9 ps in one of its two runs.
 
 The items below were not run, and no figure in this section stands for them.
