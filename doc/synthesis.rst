@@ -579,36 +579,90 @@ timing is unchanged. The top level keeps delays measured from its clock pins.
 11.9.3 Layout plan
 ------------------
 
-A unit of up to 40,000 cells is laid out whole. A larger unit is laid out at
-a size reduced by its parameters (fewer lanes, ports or slots), and the
-small build's parameters are used where they bring it under 40,000 cells.
-The plan below lists each unit with the cell count of ``make synth-unit`` at
-its default parameters and the size at which it is laid out. Only the rows
-with a layout size are in ``syn/pnr_plan.txt``.
+A unit of up to 40,000 cells is laid out whole. A larger unit is laid out at a
+size reduced by its own top parameters (fewer lanes, ports or slots), never by
+a change of RTL. The reduced size keeps every pipeline stage and every kind of
+logic of the unit, at least two ports where the unit arbitrates between ports,
+at least one spare lane and the SRAM macros where the unit has them, and it
+must be a size that the parameter rules and assertions of the unit allow. It is
+chosen between about 15,000 and 38,000 cells, to stay clear of the limit and
+because routing time and memory grow with the cell count. Each layout is one row of ``syn/pnr_plan.txt`` with
+the module, the tag of its folder and its parameters.
 
-=====================  ===========  ================  ==============================================
-Unit                   Cells        Layout size       Reason
-=====================  ===========  ================  ==============================================
-``snz_cxs_egress``     5,534        Large, whole      Under 40,000 cells
-``snz_link_mgr``       13,562       Large, whole      Under 40,000 cells
-``snz_link_rx``        43,400       Large, whole      The only parameter is the retry depth, which
-                                                      sets a sequence constant and, as read in the
-                                                      RTL, does not change the flit datapath, so no
-                                                      parameter reduces the unit
-``snz_link_tx``        50,020 and   Large, whole      The retry depth sets only the depth of the
-                       8 macros                       retry buffer macros, and the small build has
-                                                      50,048 cells. The flit datapath is fixed at
-                                                      256 bytes and no parameter reduces it
-``snz_cxs_ingress``    183,778      Not planned       The small build has 155,149 cells, so no size
-                                                      under 40,000 cells has been measured
-``snz_packer``         211,171      Not planned       The small build has 111,841 cells, so no size
-                                                      under 40,000 cells has been measured
-``snz_unpacker``       646,178 and  Not planned       The small build has 272,052 cells and 20
-                       72 macros                      macros, so no size under 40,000 cells has
-                                                      been measured
-``snz_lane``           249,029      Not planned       The small build has 78,213 cells, so no size
-                                                      under 40,000 cells has been measured
-=====================  ===========  ================  ==============================================
+The egress (5,534 cells) and the link manager (13,584 cells) are under the
+limit and are laid out whole. The two link layers are laid out whole above it
+(43,400 and 50,020 cells), because most of each is the 2048-bit flit datapath,
+which no parameter reduces. Their only parameter, the retry depth, sets a
+sequence constant in the receive layer and the depth of the 8 retry buffer
+macros in the transmit layer, whose small build has 50,048 cells.
+
+The table below gives the layout size of every unit. The cell count of the
+reduced lane unit is from the synthesis step of the flow alone (below), and the
+other counts are those of ``make synth-unit`` in section 11.5.
+
+=====================  ===========  ==============================  ===========  ==============================================
+Unit                   Size         Parameters                      Cells        Reason
+=====================  ===========  ==============================  ===========  ==============================================
+``snz_cxs_egress``     Whole        Defaults (large)                5,534        Under 40,000 cells
+``snz_link_mgr``       Whole        Defaults (large)                13,584       Under 40,000 cells
+``snz_link_rx``        Whole        Defaults (large)                43,400       No parameter reduces the flit datapath
+``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
+                                                                    8 macros
+``snz_lane``           Reduced      ``DATA_LANES 2 SPARE_LANES 1    33,825       Fewer data lanes, each carrying more beats of
+                                    BEATS 32``                                   the flit. Every lane keeps its aligner, deskew
+                                                                                 FIFO and PRBS checker, and the shift-repair
+                                                                                 maps, the deskew control and both beat
+                                                                                 gearboxes remain
+``snz_cxs_ingress``    Not planned  Smallest: ``CXS_DATA_W 256      155,149      The queue of at least 80 slots and its 28-slot
+                                    CXS_CNTL_W 14 QUEUE_SLOTS 80``               view hold about 15,000 flip-flops at any size
+``snz_packer``         Not planned  Smallest: ``NUM_PORTS 2         111,841      The crossbar and the run selection are sized
+                                    QUEUE_SLOTS 80``                             by the 14 payload slots and the 28-slot queue
+                                                                                 views, which no parameter changes
+``snz_unpacker``       Not planned  Smallest: ``NUM_PORTS 2         272,052 and  Each stream keeps its 64-slot tail, head and
+                                    POOL_SLOTS 512 CXS_SLOTS 2``    20 macros    window in flops, about 14,000 flip-flops
+=====================  ===========  ==============================  ===========  ==============================================
+
+The lane unit carries a 2048-bit flit in ``BEATS`` beats over ``DATA_LANES``
+lanes of 32 bits, so their product must be 64. ``BEATS`` must also be a power
+of two no larger than the 32-clock marker period, because the beat is counted
+in the low bits of the marker phase. With one spare lane, 4 data lanes over 16
+beats gave 39,168 cells and 2 data lanes over 32 beats 33,825, and the smaller
+is planned. The transmit side, which holds the flit and its remaining beats in
+registers, has 17,674 of the 33,825 cells (17,158 with 4 lanes), and each
+lane's aligner has about 2,760, so fewer lanes shrink only the part built per
+lane. At this size the deskew capture is decided from 3 lanes instead of 68,
+so the layout cannot show the fanout of the capture net that fails the large
+build (section 11.5). The unit testbench (``dv/unit/lane``), run from a copy in
+which these three parameters replace those of the build, passed seeds 1 to 3.
+
+Before placement the reduced lane netlist meets 600 MHz at the slow corner with
+128.0 ps, at the registered PRBS fail outputs against the 250 ps unit budget as
+in the small build, and with 745.8 ps from register to register. It was timed
+on the synthesized database by a short OpenROAD script like the one of
+section 11.5, which calls ``report_worst_slack`` and ``report_tns``.
+
+The cell count of a reduced size is the ``cells`` line of the top module's
+total, counted with its submodules, in
+``reports/asap7/<module>/base/synth_stat.txt`` after the synthesis step of the
+flow has run with the settings of ``syn/pnr.sh``. It equals the instance count of the synthesized database that
+``make synth-unit`` reports. The step is run from the repository root as below.
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     DESIGN_NAME=snz_lane WORK_HOME=$PWD/build/<folder> SYNTH_HIERARCHICAL=1 \
+     VERILOG_TOP_PARAMS="DATA_LANES 2 SPARE_LANES 1 BEATS 32" synth
+
+The ingress, the packer and the unpacker have no size under 40,000 cells, and
+the smallest size that each allows is its small build. The ingress queue must
+be a multiple of 16 slots that covers the group scan of 76 slots, so 80 slots
+is its smallest, and 256 bits is the narrowest CXSDATA width of the CXS
+protocol. The packer's position network is built for 2 or 4 ports, and its
+``QUEUE_SLOTS`` sets only the width of the queue counts. The unpacker has one
+stream per port, its ``POOL_SLOTS`` sets only the depth of the bank macros, and
+``CXS_SLOTS`` follows the CXS width. These units are not laid out, because a
+size under the limit needs a parameter that reduces their flop queues and
+buffers, which the RTL does not have.
 
 11.9.4 Results
 --------------
@@ -651,10 +705,10 @@ Unit                   State
 =====================  ===============================================================
 ``snz_link_rx``        In the plan, not run
 ``snz_link_tx``        In the plan, not run
+``snz_lane``           In the plan at its reduced size, not run
 ``snz_cxs_ingress``,   Not in the plan (section 11.9.3)
 ``snz_packer``,
-``snz_unpacker``,
-``snz_lane``
+``snz_unpacker``
 =====================  ===============================================================
 
 ``make pnr`` without ``UNIT`` has not been run through the whole plan. The
