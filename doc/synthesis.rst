@@ -596,9 +596,11 @@ which no parameter reduces. Their only parameter, the retry depth, sets a
 sequence constant in the receive layer and the depth of the 8 retry buffer
 macros in the transmit layer, whose small build has 50,048 cells.
 
-The table below gives the layout size of every unit. The cell count of the
-reduced lane unit is from the synthesis step of the flow alone (below), and the
-other counts are those of ``make synth-unit`` in section 11.5.
+The table below gives the layout size of every unit. The cell counts of the
+lane unit, the ingress and the packer are from the synthesis step of the flow
+alone (below), and the others are those of ``make synth-unit`` in section 11.5.
+The ingress count is the same in both. The packer count is of the present RTL,
+where section 11.5 has 111,841 cells from the RTL before its last change.
 
 =====================  ===========  ==============================  ===========  ==============================================
 Unit                   Size         Parameters                      Cells        Reason
@@ -615,7 +617,7 @@ Unit                   Size         Parameters                      Cells       
                                                                                  gearboxes remain
 ``snz_cxs_ingress``    Not planned  Smallest: ``CXS_DATA_W 256      155,149      The queue of at least 80 slots and its 28-slot
                                     CXS_CNTL_W 14 QUEUE_SLOTS 80``               view hold about 15,000 flip-flops at any size
-``snz_packer``         Not planned  Smallest: ``NUM_PORTS 2         111,841      The crossbar and the run selection are sized
+``snz_packer``         Not planned  Smallest: ``NUM_PORTS 2         112,627      The crossbar and the run selection are sized
                                     QUEUE_SLOTS 80``                             by the 14 payload slots and the 28-slot queue
                                                                                  views, which no parameter changes
 ``snz_unpacker``       Not planned  Smallest: ``NUM_PORTS 2         272,052 and  Each stream keeps its 64-slot tail, head and
