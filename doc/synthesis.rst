@@ -586,8 +586,9 @@ logic of the unit, at least two ports where the unit arbitrates between ports,
 at least one spare lane and the SRAM macros where the unit has them, and it
 must be a size that the parameter rules and assertions of the unit allow. It is
 chosen between about 15,000 and 38,000 cells, to stay clear of the limit and
-because routing time and memory grow with the cell count. Each layout is one row of ``syn/pnr_plan.txt`` with
-the module, the tag of its folder and its parameters.
+because routing time and memory grow with the cell count. Each layout is one
+row of ``syn/pnr_plan.txt`` with the module, the tag of its folder and its
+parameters.
 
 The egress (5,534 cells) and the link manager (13,584 cells) are under the
 limit and are laid out whole. The two link layers are laid out whole above it
