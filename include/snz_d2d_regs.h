@@ -28,6 +28,12 @@
 #define SNZ_BUILD_SPARE_LANES_SHIFT                      16u
 #define SNZ_BUILD_SPARE_LANES_MASK                       0x000F0000u
 
+#define SNZ_BUILD_RELEASE_MINOR_SHIFT                    24u
+#define SNZ_BUILD_RELEASE_MINOR_MASK                     0x0F000000u
+
+#define SNZ_BUILD_RELEASE_MAJOR_SHIFT                    28u
+#define SNZ_BUILD_RELEASE_MAJOR_MASK                     0xF0000000u
+
 /* LINK_CTRL: Link control (RW) */
 #define SNZ_LINK_CTRL_OFFSET                             0x010u
 #define SNZ_LINK_CTRL_RESET                              0x00000001u

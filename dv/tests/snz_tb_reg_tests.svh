@@ -202,9 +202,9 @@ class snz_tb_reg_tests;
     return d == 0 ? "die A" : "die B";
   endfunction
 
-  // BUILD as given by the parameter table of the interface section
+  // BUILD as given by the parameter table of the interface section, release 1.0
   static function bit [31:0] build_value(snz_tb_env env);
-    return {12'b0, 4'(env.cfg.spare_lanes), 8'(env.cfg.data_lanes), 4'(env.cfg.ports), 3'b0, env.cfg.is_small};
+    return {4'd1, 4'd0, 4'b0, 4'(env.cfg.spare_lanes), 8'(env.cfg.data_lanes), 4'(env.cfg.ports), 3'b0, env.cfg.is_small};
   endfunction
 
   // PRBS_FAIL[n] before the first PRBS step: every physical lane failing

@@ -104,6 +104,8 @@ package snz_link_pkg;
   localparam int unsigned LANE_GROUPS           = 17;
 
   localparam logic [31:0] ID_VALUE              = 32'h534E_5A44;
+  localparam logic [3:0]  RELEASE_MAJOR         = 4'd1;
+  localparam logic [3:0]  RELEASE_MINOR         = 4'd0;
 
   // ---------------------------------------------------------------------------
   // Counters

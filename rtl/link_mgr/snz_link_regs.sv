@@ -318,7 +318,7 @@ module snz_link_regs
   assign prbs_fail_wide   = MAX_LANES'(i_prbs_fail);
   assign lane_errors_wide = (8 * MAX_LANES)'(i_lane_errors);
 
-  assign build_info  = {12'd0, 4'(SPARE_LANES), 8'(DATA_LANES), 4'(NUM_PORTS), 3'd0, SMALL};
+  assign build_info  = {RELEASE_MAJOR, RELEASE_MINOR, 4'd0, 4'(SPARE_LANES), 8'(DATA_LANES), 4'(NUM_PORTS), 3'd0, SMALL};
   assign link_status = {24'd0, i_rx_aligned, i_retrain, i_link_active, i_link_up, i_state};
 
   always_comb begin
