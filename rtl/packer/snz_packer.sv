@@ -299,6 +299,7 @@ module snz_packer
   // A port whose run reaches the end of the flit takes what is left of it and
   // stays current. Every other port reached takes its limit and ends its turn.
   logic [NUM_PORTS-1:0][FULL:0] pos_onehot;
+  logic [NUM_PORTS-1:0][FULL:0] rest_onehot;
   logic [NUM_PORTS-1:0]         full;
   logic [NUM_PORTS-1:0]         reached;
   logic [       FULL:1]         total_th;
@@ -312,18 +313,48 @@ module snz_packer
       full[p]        = active[p] && end_th[p][FULL];
       done[p]        = active[p] && !end_th[p][FULL];
 
+      rest_onehot[p] = '0;
+      for (int x = 1; x <= FULL; x++) begin
+        rest_onehot[p][x] = pos_onehot[p][FULL-x];
+      end
+
       take_onehot[p] = '0;
       if (!active[p]) begin
         take_onehot[p][0] = 1'b1;
       end else if (end_th[p][FULL]) begin
-        for (int x = 1; x <= FULL; x++) begin
-          take_onehot[p][x] = pos_onehot[p][FULL-x];
-        end
+        take_onehot[p] = rest_onehot[p];
       end else begin
         take_onehot[p] = stop[p];
       end
-      take[p] = TAKE_W'(onehot_count(take_onehot[p]));
       total_th |= end_th[p];
+    end
+  end
+
+  // The end of the flit is known last, so the binary take and the group flag
+  // are formed for both outcomes and chosen by it. Encoding the one-hot take
+  // after the choice put the encoder on the path from the queue views.
+  logic [NUM_PORTS-1:0][TAKE_W-1:0] stop_count;
+  logic [NUM_PORTS-1:0][TAKE_W-1:0] rest_count;
+  logic [NUM_PORTS-1:0]             stop_in_group;
+  logic [NUM_PORTS-1:0]             rest_in_group;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      stop_count[p]    = TAKE_W'(onehot_count(stop[p]));
+      rest_count[p]    = TAKE_W'(onehot_count(rest_onehot[p]));
+      stop_in_group[p] = |(stop[p] & {~slot_end[p], in_group_r[p]});
+      rest_in_group[p] = |(rest_onehot[p] & {~slot_end[p], in_group_r[p]});
+
+      if (!active[p]) begin
+        take[p]         = '0;
+        in_group_nxt[p] = in_group_r[p];
+      end else if (end_th[p][FULL]) begin
+        take[p]         = rest_count[p];
+        in_group_nxt[p] = rest_in_group[p];
+      end else begin
+        take[p]         = stop_count[p];
+        in_group_nxt[p] = stop_in_group[p];
+      end
     end
   end
 
@@ -344,10 +375,6 @@ module snz_packer
       port_fresh_nxt[p] = (cur_nxt != PORT_W'(p)) || fresh_nxt;
     end
     ahead_nxt = ahead_of(cur_nxt);
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      in_group_nxt[p] = |(take_onehot[p] &{~slot_end[p], in_group_r[p]});
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -502,6 +529,11 @@ module snz_packer
     snz_take_within_view_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[p] == '0 || head_valid[p][(int'(take[p]) + PAYLOAD_SLOTS - 1) % PAYLOAD_SLOTS]);
+
+    snz_take_encoded_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take[p] == TAKE_W'(onehot_count(take_onehot[p])))
+          && (in_group_nxt[p] == |(take_onehot[p] & {~slot_end[p], in_group_r[p]})));
 
     snz_take_within_flit_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_take[p] <= TAKE_W'(PAYLOAD_SLOTS));
