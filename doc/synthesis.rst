@@ -259,7 +259,7 @@ Module               Build  Target                                      Worst   
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
 ``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0    2,798      616     436.3       0     93
                             with the small parameters
-``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,           -24.3       -99.8  206,254   13,002   25643.4       0      -
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0  204,166   13,002   25438.1       0      -
                             timed by a short script (see below)
 ``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          145.1         0.0  111,841    8,331   13899.2       0      -
                             ``UNIT_PARAMS="NUM_PORTS 2
@@ -348,33 +348,26 @@ the run selection to ``o_str_pop`` (budget 750 ps). The worst register output
 has 141.4 ps of slack against the 250 ps unit budget, and register to register
 the egress has 940.4 ps.
 
-The packer fails the clock by 24.3 ps on 6 endpoints. Its flow timing run
-(``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by a
-short OpenROAD script on the netlist of the same run. The script reads the
+The packer meets the clock in the large build with 55.5 ps. Its flow timing
+run (``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by
+a short OpenROAD script on the netlist of the same run. The script reads the
 ASAP7 slow-corner (RVT, SS) libraries, the synthesized database and its
 constraints, leaves out paths from ``i_rst_n`` as the flow does, and calls
-``report_wns``, ``report_tns`` and ``report_checks``. The cell, flip-flop and
-area counts come from the same script, counted as the flow counts them. The
-large run took about 18 minutes of synthesis and 3 minutes of timing, and no
-run time is given in the table. The small-build packer row was timed by the
-same script on the RTL before the last packer change. The worst endpoints of
-the large build are listed below. Each is a bit of the registered take
-(``take_r``, which drives ``o_q_take``).
+``report_tns`` and ``report_checks``. The worst slack is taken from
+``report_checks``, because ``report_wns`` gives 0 when the slack is positive.
+The cell, flip-flop and area counts come from the same script, counted as the
+flow counts them. The large run took about 16 minutes of synthesis and 8
+minutes of timing, and no run time is given in the table. The small-build
+packer row was timed by the same script on the RTL before the last packer
+change.
 
-==============================  ========  ==========================================================
-Endpoint                        Slack     Start point
-                                (ps)
-==============================  ========  ==========================================================
-``take_r[12]``                  -24.3     ``i_q_avail[10]``, a queue view input at its 250 ps budget
-``take_r[15]``                  -23.8     ``i_q_avail[10]``
-``take_r[13]``                  -23.6     ``i_q_avail[10]``
-``take_r[14]``                  -22.1     ``i_q_avail[10]``
-``take_r[6]``                    -3.0     ``i_q_grp_valid[44]``
-``take_r[7]``                    -3.0     ``i_q_grp_valid[44]``
-==============================  ========  ==========================================================
-
-The worst path that starts at a register has +90.1 ps, and the worst path
-into the selection stage +69.9 ps.
+The worst paths of the large build start at the queue view inputs
+(``i_q_avail``), which arrive 250 ps after the edge, and pass the run limit
+and the position network. They end in the turn state (``ahead_r``, 55.5 ps),
+in the binary take register ``take_r`` that drives ``o_q_take`` (57.2 ps) and
+in the take registers of the credit and the deficit (64.7 ps). The worst path
+into the selection stage has 70.9 ps, and every path that starts at a register
+has at least 145.1 ps.
 
 11.6 Full large build
 =====================
@@ -448,9 +441,7 @@ the lane unit and was stopped after 17 minutes on the packer, where
 11.8 Failing paths and not run
 ==============================
 
-The packer fails only on the paths from its queue view inputs, which
-arrive 250 ps after the edge, through the run selection to the binary take
-register ``take_r`` (-24.3 ps). Three restructurings brought it there. The
+The packer no longer fails, after four restructurings of its selection. The
 first run of the registered take failed by 256.7 ps from the current port,
 which fanned out through a buffer chain of about 350 ps to the fresh flags of
 every deficit and to the round-robin order of the position network, and the
@@ -460,10 +451,14 @@ fresh turn and the forfeit of a clock in small registers (-102.5 ps). Then
 the slot count and run lengths of the selection stage were registered as the
 one-hot and thermometer codes that the network forms and converted in the
 crossbar stage, and the deficit's select flags and last take were split over
-copies of their registers (-24.3 ps). The take itself must stay binary,
-because the ingress reads it as a count. It can be formed as a late choice
-between the stop count and 14 minus the position, which are ready earlier,
-and the same can be done for the group flag. That step has not been made.
+copies of their registers (-24.3 ps, on six bits of the binary take
+register ``take_r`` from the queue view inputs). Last, the binary take and the
+next group flag were formed both for a port that fills the flit and for one
+that stops at its limit, from the stop count and 14 minus the position, and
+the end-of-flit flag, which the network forms last, now chooses between them.
+The conversion of the one-hot take to binary now runs beside the position
+network instead of after it, and the large build meets the clock with 55.5 ps
+(section 11.5).
 
 The lane unit of the large build fails on its deskew capture net (section
 11.5). A second form, not kept, computed the capture a clock ahead from the

@@ -287,6 +287,9 @@ The concurrent assertions below are placed at the end of the modules.
      - A new take ends on a slot that the shifted view shows as queued
    * - ``snz_take_within_flit_a``
      - A take never exceeds 14
+   * - ``snz_take_encoded_a``
+     - The binary take and the next group flag match those formed from the
+       one-hot take
    * - ``snz_flight_onehot_a``, ``snz_flight_copy_a``
      - The one-hot copy of the take in flight is one-hot and equals it, and the
        inverted copy is its inverse
@@ -420,11 +423,17 @@ the position network forms, so it sits off this path. The take then reaches
 the ingress from ``take_r`` and lands only in the queue's next-state logic, so
 the loop through both units is broken into two register-to-register paths.
 
+Whether a port's run reaches the end of the flit is the last result of the
+position network. The binary take and the next group flag are therefore formed
+for both outcomes, from 14 minus the port's position and from its run limit,
+and the end-of-flit flag chooses between them. The one-hot take, which the
+flight, credit and deficit registers load, is chosen the same way.
+
 The unit alone (``make synth-unit UNIT=snz_packer``, large build, timed by a
-short script after synthesis) fails 600 MHz by 24.3 ps at the slow corner, on
-six bits of ``take_r``. These paths start at the queue view inputs with their
-input budget, and they end in the conversion of the one-hot take to the binary
-``o_q_take``. The figures are given in the synthesis chapter.
+short script after synthesis) meets 600 MHz with 55.5 ps at the slow corner.
+Its worst paths start at the queue view inputs with their input budget and end
+in the ahead matrix of the turn state and in ``take_r``. The figures are given
+in the synthesis chapter.
 
 7.2.8 Limits
 ============
