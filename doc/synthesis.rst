@@ -261,7 +261,7 @@ Module               Build  Target                                      Worst   
                             with the small parameters
 ``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0  204,166   13,002   25438.1       0      -
                             timed by a short script (see below)
-``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          145.1         0.0  111,841    8,331   13899.2       0      -
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          141.9         0.0  110,725    8,453   14157.8       0      -
                             ``UNIT_PARAMS="NUM_PORTS 2
                             QUEUE_SLOTS 80"``, timed by the short
                             script
@@ -357,9 +357,8 @@ constraints, leaves out paths from ``i_rst_n`` as the flow does, and calls
 ``report_checks``, because ``report_wns`` gives 0 when the slack is positive.
 The cell, flip-flop and area counts come from the same script, counted as the
 flow counts them. The large run took about 16 minutes of synthesis and 8
-minutes of timing, and no run time is given in the table. The small-build
-packer row was timed by the same script on the RTL before the last packer
-change.
+minutes of timing and the small run about 9 and 2 minutes, and no run time is
+given in the table.
 
 The worst paths of the large build start at the queue view inputs
 (``i_q_avail``), which arrive 250 ps after the edge, and pass the run limit
@@ -367,7 +366,9 @@ and the position network. They end in the turn state (``ahead_r``, 55.5 ps),
 in the binary take register ``take_r`` that drives ``o_q_take`` (57.2 ps) and
 in the take registers of the credit and the deficit (64.7 ps). The worst path
 into the selection stage has 70.9 ps, and every path that starts at a register
-has at least 145.1 ps.
+has at least 145.1 ps. In the small build the worst path is the valid output
+``o_pay_valid``, which leaves from a register with 141.9 ps against its 250 ps
+budget, and every path into a register has more than that.
 
 11.6 Full large build
 =====================

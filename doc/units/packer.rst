@@ -432,8 +432,10 @@ flight, credit and deficit registers load, is chosen the same way.
 The unit alone (``make synth-unit UNIT=snz_packer``, large build, timed by a
 short script after synthesis) meets 600 MHz with 55.5 ps at the slow corner.
 Its worst paths start at the queue view inputs with their input budget and end
-in the ahead matrix of the turn state and in ``take_r``. The figures are given
-in the synthesis chapter.
+in the ahead matrix of the turn state and in ``take_r``. The small build
+(``UNIT_PARAMS="NUM_PORTS 2 QUEUE_SLOTS 80"``) meets it with 141.9 ps, on the
+registered ``o_pay_valid`` against its output budget. The figures are given in
+the synthesis chapter.
 
 7.2.8 Limits
 ============
