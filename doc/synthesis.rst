@@ -261,7 +261,7 @@ Module               Build  Target                                      Worst   
                             with the small parameters
 ``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0  204,166   13,002   25438.1       0      -
                             timed by a short script (see below)
-``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          141.9         0.0  110,725    8,453   14157.8       0      -
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0  110,725    8,453   14157.8       0      -
                             ``UNIT_PARAMS="NUM_PORTS 2
                             QUEUE_SLOTS 80"``, timed by the short
                             script
