@@ -32,19 +32,6 @@ The targets and sign-off steps that are not met are listed below.
 ==============================================  ==========================================================================
 Item                                            Reason
 ==============================================  ==========================================================================
-600 MHz: packer                                 make synth-unit UNIT=snz_packer fails the clock by 24.3 ps (total
-                                                -99.8 ps, 6 endpoints), timed by a short script because the flow's timing
-                                                run is very slow on this netlist. Every failing path runs from a queue view
-                                                input through the run selection to the binary take register. Three
-                                                restructurings brought it from -256.7 ps, and a further step is named in
-                                                section 11.8 and not yet made. The small build met the clock before the
-                                                last change (+145.1 ps).
-600 MHz: lane unit, large build                 make synth-unit UNIT=snz_lane fails the clock by 226.7 ps (total
-                                                -57,079.4 ps, 272 endpoints) in the large build, on the deskew capture
-                                                net, which has a fanout of 275 and no buffer tree in the hierarchical
-                                                run (section 11.5). A second form, with the capture computed a clock
-                                                ahead, failed by 319.7 ps and was not kept. The small build meets the
-                                                clock (+128.0 ps).
 600 MHz: egress exception path                  One of two large-build runs of make synth-unit UNIT=snz_cxs_egress misses
                                                 the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The other
                                                 run of the same RTL met it by 47.8 ps.

@@ -245,46 +245,46 @@ hierarchical. Runs of the same RTL can differ by a few tens of picoseconds,
 because ABC is given the clock period but not the port budgets, so a path
 near its budget can land on either side of it (the egress rows show this).
 
-===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
-Module               Build  Target                                      Worst     Total       Cells    Flops    Area      Macros  Time
-                                                                        slack     negative                      (um2)             (s)
+===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
+Module               Build  Target                                      Worst     Total        Cells    Flops    Area      Macros  Time
+                                                                        slack     negative                       (um2)             (s)
                                                                         (ps)      (ps)
-===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
-``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``       44.3         0.0  183,778   20,118   22876.1       0   2387
-``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``      106.0         0.0  155,149   15,421   19055.5       0   2352
+===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
+``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``        44.3         0.0   183,778   20,118   22876.1       0   2387
+``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``       106.0         0.0   155,149   15,421   19055.5       0   2352
                             ``UNIT_PARAMS="CXS_DATA_W 256
                             CXS_CNTL_W 14 QUEUE_SLOTS 80"``
-``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8         0.0    5,534    1,208     857.2       0    186
+``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8         0.0     5,534    1,208     857.2       0    186
                             (flat)
-``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
-``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0    2,798      616     436.3       0     93
+``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9     5,532    1,208     857.6       0     52
+``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0     2,798      616     436.3       0     93
                             with the small parameters
-``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0  204,166   13,002   25438.1       0      -
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0   204,166   13,002   25438.1       0      -
                             timed by a short script (see below)
-``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0  110,725    8,453   14157.8       0      -
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0   110,725    8,453   14157.8       0      -
                             ``UNIT_PARAMS="NUM_PORTS 2
                             QUEUE_SLOTS 80"``, timed by the short
                             script
-``snz_unpacker``     Large  ``make synth-unit UNIT=snz_unpacker``           92.1         0.0  646,178   72,361  193482.8      72   8691
-``snz_unpacker``     Small  ``make synth-unit UNIT=snz_unpacker``          142.7         0.0  272,052   29,275   65275.3      20   2749
+``snz_unpacker``     Large  ``make synth-unit UNIT=snz_unpacker``           92.1         0.0   646,178   72,361  193482.8      72   8691
+``snz_unpacker``     Small  ``make synth-unit UNIT=snz_unpacker``          142.7         0.0   272,052   29,275   65275.3      20   2749
                             ``UNIT_PARAMS="NUM_PORTS 2 POOL_SLOTS
                             512 CXS_SLOTS 2"``
-``snz_link_tx``      Large  ``make synth-unit UNIT=snz_link_tx``            41.6         0.0   50,020    8,472   30196.8       8    357
-``snz_link_tx``      Small  ``make synth-unit UNIT=snz_link_tx``            44.7         0.0   50,048    8,472   20304.5       8    306
+``snz_link_tx``      Large  ``make synth-unit UNIT=snz_link_tx``            41.6         0.0    50,020    8,472   30196.8       8    357
+``snz_link_tx``      Small  ``make synth-unit UNIT=snz_link_tx``            44.7         0.0    50,048    8,472   20304.5       8    306
                             ``UNIT_PARAMS="RETRY_DEPTH 32"``
-``snz_link_rx``      Large  ``make synth-unit UNIT=snz_link_rx``           147.9         0.0   43,400    8,531    7295.2       0    387
-``snz_link_rx``      Small  ``make synth-unit UNIT=snz_link_rx``           148.3         0.0   43,723    8,549    7317.9       0    686
+``snz_link_rx``      Large  ``make synth-unit UNIT=snz_link_rx``           147.9         0.0    43,400    8,531    7295.2       0    387
+``snz_link_rx``      Small  ``make synth-unit UNIT=snz_link_rx``           148.3         0.0    43,723    8,549    7317.9       0    686
                             ``UNIT_PARAMS="RETRY_DEPTH 32"``
-``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``              128.0         0.0  247,833   40,736   35108.7       0   3118
-``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0   78,684   15,233   11469.5       0    519
+``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``              128.0         0.0   247,833   40,736   35108.7       0   3118
+``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0    78,684   15,233   11469.5       0    519
                             ``UNIT_PARAMS="DATA_LANES 16
                             SPARE_LANES 1 BEATS 4"``
-``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          120.5         0.0   13,584    2,088    1868.7       0    191
-``snz_link_mgr``     Small  ``make synth-unit UNIT=snz_link_mgr``          122.9         0.0    9,101    1,556    1294.0       0    248
+``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          120.5         0.0    13,584    2,088    1868.7       0    191
+``snz_link_mgr``     Small  ``make synth-unit UNIT=snz_link_mgr``          122.9         0.0     9,101    1,556    1294.0       0    248
                             ``UNIT_PARAMS="NUM_PORTS 2 PHYS_LANES
                             17 SPARE_LANES 1 POOL_SLOTS 512 SMALL 1"``
-``snz_d2d_top``      Small  ``make synth-small``                            63.2         0.0  867,482  103,365  158028.9      28   5522
-===================  =====  ==========================================  ========  ==========  =======  =======  ========  ======  =====
+``snz_d2d_top``      Small  ``make synth-small``                            63.2         0.0   867,482  103,365  158028.9      28   5522
+===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
 
 The full small build meets 600 MHz with the chip boundary budgets, and its
 unit boundaries are timed as internal paths. Its worst path (63.2 ps) runs
