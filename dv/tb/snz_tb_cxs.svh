@@ -6,6 +6,15 @@
 typedef class snz_tb_cxs_monitor;
 
 // -----------------------------------------------------------------------------
+// Packet ended by its ingress port with one end-error slot
+// -----------------------------------------------------------------------------
+// The closing slot has end pointer 3 and undefined data, so its 16 bytes are
+// carried but never compared.
+class snz_tb_closed_pkt extends snz_tb_pkt;
+  int unsigned undefined_bytes;
+endclass
+
+// -----------------------------------------------------------------------------
 // Upstream driver on an ingress port
 // -----------------------------------------------------------------------------
 class snz_tb_cxs_driver;
@@ -1006,6 +1015,32 @@ class snz_tb_cxs_monitor;
       end
       if (sink != null) sink.put(die, port, done[i]);
     end
+  endfunction
+
+  // Quarantine entry or clear of an ingress: a packet open on the pins is
+  // ended by one end-error slot with a group end, after the bytes already
+  // taken
+  function void close_open();
+    snz_tb_closed_pkt closed;
+    if (egress_rules || cur == null) return;
+    closed                 = new();
+    closed.data            = cur.data;
+    for (int i = 0; i < 16; i++) closed.data.push_back(8'h00);
+    closed.undefined_bytes = 16;
+    closed.prcltype        = cur.prcltype;
+    closed.end_error       = 1'b1;
+    closed.group_end       = 1'b1;
+    closed.dir             = cur.dir;
+    closed.port            = cur.port;
+    closed.t_first         = cur.t_first;
+    closed.t_last          = snz_tb_cycle;
+    cur                    = null;
+    group_slots            = 0;
+    packets++;
+    bytes += closed.data.size();
+    snz_tb_log::info($sformatf("%s: open packet of %0d bytes ended by one end-error slot", name,
+                               closed.data.size() - 16));
+    if (sink != null) sink.put(die, port, closed);
   endfunction
 
   function void sample();

@@ -496,10 +496,32 @@ class snz_tb_env;
     end
   endtask
 
+  // Quarantine entry or clear of ingress p on die d. A packet open on the
+  // pins is ended by one end-error slot, and otherwise an open group ends on
+  // its last queued slot.
+  function void ingress_close(int unsigned d, int unsigned p, string what);
+    imon[d][p].close_open();
+    model.seal_group(d, p, what);
+  endfunction
+
+  // A quarantine clear is a port reset, and the upstream is reset with it,
+  // so it drops the packet it had partly sent
+  function void port_reset(int unsigned d, int unsigned p);
+    string what;
+    what = $sformatf("quarantine_clear of die %s port %0d", d == 0 ? "A" : "B", p);
+    ingress_close(d, p, what);
+    drv[d][p].cur = null;
+  endfunction
+
   // A write that meets the first PCLK cycles after a core reset may end with
-  // PSLVERR and is then repeated
+  // PSLVERR and is then repeated. A quarantine clear is passed to the model
+  // before the write, because the port acts on it and the closed packet can
+  // reach the lanes before PREADY.
   task write_reg(int unsigned d, bit [11:0] addr, bit [31:0] value);
     bit slverr;
+    if (addr == 12'h020) begin
+      for (int p = 0; p < cfg.ports; p++) if (value[4+p]) port_reset(d, p);
+    end
     slverr = 1'b1;
     for (int i = 0; i < 4 && slverr; i++) apb[d].write(addr, value, slverr);
     snz_tb_log::check(!slverr, $sformatf("%s: write of %08x to 0x%03x ended with PSLVERR", apb[d].name, value, addr));

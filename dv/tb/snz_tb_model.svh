@@ -45,9 +45,11 @@ endclass
 // Stream p leaves die d at ingress p and must arrive at egress p of the other
 // die: the same packets in the same order, byte for byte, with CXSPRCLTYPE,
 // ENDERROR and the group ends that CXSLAST gave at the ingress. A group that
-// reaches 32 slots is ended there by the ingress. Packets in flight at a link
-// down or core reset may be lost or arrive closed with ENDERROR, and are
-// counted, but every other packet must arrive exactly.
+// reaches 32 slots is ended there by the ingress. A quarantine entry or clear
+// ends a packet open at the ingress with one end-error slot, whose data is
+// not compared, or else seals an open group on its last packet. Packets in
+// flight at a link down or core reset may be lost or arrive closed with
+// ENDERROR, and are counted, but every other packet must arrive exactly.
 class snz_tb_model extends snz_tb_sink;
   snz_tb_cfg  cfg;
   snz_tb_pkt  egress_q [2][4][$];
@@ -62,6 +64,11 @@ class snz_tb_model extends snz_tb_sink;
   longint     forced_at_end [2][4];
   longint     forced_inside [2][4];
   longint     cut_packets [2][4];
+
+  // Groups sealed and packets closed by a port reset or quarantine
+  snz_tb_pkt  last_put [2][4];
+  longint     sealed [2][4];
+  longint     closed_by_port [2][4];
 
   // Losses at a link down or core reset
   bit         loss_window;
@@ -137,11 +144,25 @@ class snz_tb_model extends snz_tb_sink;
       forced_inside[die][port]++;
     end
     if (pkt.group_end && counted) group_count[die][port] = 0;
+    last_put[die][port] = pkt;
+    if (undefined_bytes(pkt) != 0) closed_by_port[die][port]++;
 
     if (loss_window || pkt.t_first < loss_window_end) pkt.at_risk = 1'b1;
     egress_q[die][port].push_back(pkt);
     wire_q[die][port].push_back(pkt);
     predicted[die][port]++;
+  endfunction
+
+  // Quarantine entry or clear of ingress p on die d with no packet open: a
+  // group left open ends on its last queued slot, and the next packet
+  // starts a new group
+  function void seal_group(int unsigned die, int unsigned port, string what);
+    if (group_count[die][port] == 0 || last_put[die][port] == null) return;
+    last_put[die][port].wire_group_end = 1'b1;
+    sealed[die][port]++;
+    snz_tb_log::info($sformatf("%s: %s open group of %0d slots sealed on the packet with tag %0d", what,
+                               stream_name(die, port), group_count[die][port], last_put[die][port].tag_id()));
+    group_count[die][port] = 0;
   endfunction
 
   function string stream_name(int unsigned dir, int unsigned port);
@@ -192,6 +213,13 @@ class snz_tb_model extends snz_tb_sink;
     return total;
   endfunction
 
+  // Bytes at the end of a packet closed by its port, which are not compared
+  function int unsigned undefined_bytes(snz_tb_pkt p);
+    snz_tb_closed_pkt closed;
+    if ($cast(closed, p)) return closed.undefined_bytes;
+    return 0;
+  endfunction
+
   // Expected group end at the egress
   function bit egress_group_end(snz_tb_pkt p);
     return p.wire_group_end || p.mid_slot != 0;
@@ -218,7 +246,7 @@ class snz_tb_model extends snz_tb_sink;
     if (expect_pkt.data.size() != got.data.size()) begin
       diff = $sformatf("%s length", diff);
     end else begin
-      for (int i = 0; i < got.data.size(); i++) begin
+      for (int i = 0; i < got.data.size() - int'(undefined_bytes(expect_pkt)); i++) begin
         if (expect_pkt.data[i] != got.data[i]) begin
           diff = $sformatf("%s byte %0d (%02x, expected %02x)", diff, i, got.data[i], expect_pkt.data[i]);
           break;
@@ -240,7 +268,9 @@ class snz_tb_model extends snz_tb_sink;
 
   function bit same_data(snz_tb_pkt expect_pkt, snz_tb_pkt got);
     if (expect_pkt.data.size() != got.data.size()) return 1'b0;
-    foreach (got.data[i]) if (got.data[i] != expect_pkt.data[i]) return 1'b0;
+    for (int i = 0; i < got.data.size() - int'(undefined_bytes(expect_pkt)); i++) begin
+      if (got.data[i] != expect_pkt.data[i]) return 1'b0;
+    end
     return 1'b1;
   endfunction
 

@@ -483,7 +483,9 @@ class snz_tb_port_tests;
     rsp.flip_crdgntchk = 1'b1;
     wait_egress_state(env, d, p, 1'b0, 3000, {label, ", egress left RUN"});
 
-    // Upstream of the port to STOP, the attached receiver reset with the clear
+    // Upstream of the port to STOP, the attached receiver reset with the
+    // clear. The clear also ends a packet or group that the upstream left
+    // open, which write_reg passes to the model.
     env.drv[d][p].hold_stop = 1'b1;
     env.drv[1-d][p].pkt_limit = env.drv[1-d][p].generated;
     wait_ingress_stop(env, d, p, 3000, label);
@@ -520,6 +522,171 @@ class snz_tb_port_tests;
       egr_quarantine(env, k % 2, k % env.cfg.ports, k, label);
     end
     egr_quarantine_busy(env, 1, env.cfg.ports - 1, "parity_egr_ctrl CXSCRDGNTCHK in traffic");
+    env.clocks(3000);
+    env.stop_traffic();
+    env.drain(400000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Quarantine entry and quarantine clear with a packet or a group open
+  // ---------------------------------------------------------------------------
+  // The upstream either sends the first CXS flit of a packet of three and
+  // holds the rest, or sends one whole packet without CXSLAST. A parity
+  // error on CXSVALIDCHK or CXSCRDRTNCHK in a clock without a flit then
+  // quarantines the port, or the upstream leaves RUN and the port is
+  // cleared. An open packet reaches the far egress as its first flit and one
+  // end-error slot with CXSLAST, and the model leaves the undefined bytes of
+  // that slot out of the comparison. An open group gets its group end on the
+  // whole packet.
+  static task ing_close_open(snz_tb_env env, int unsigned d, int unsigned p, int unsigned kind, bit open_packet,
+                             string label);
+    snz_tb_cxs_driver drv;
+    longint           ing_base [5];
+    longint           egr_base [2];
+    longint           ing_delta [5];
+    longint           egr_delta [2];
+    longint           closed0;
+    longint           sealed0;
+    longint           predicted0;
+    longint           start_cycle;
+    int unsigned      saved [3];
+    int unsigned      ing_state;
+    int unsigned      egr_state;
+    bit               ing_q;
+    bit               egr_q;
+    bit               ready;
+
+    drv = env.drv[d][p];
+    snz_tb_log::info($sformatf("%s: die %s ingress %0d", label, die_name[d], p));
+    quiet_stream(env, d, p, 200000, label);
+    quiet_stream(env, 1 - d, p, 200000, label);
+    env.clocks(200);
+    read_counts(env, d, p, ing_base, egr_base);
+    expect_no_irq(env, d, 8 + p, {label, " before the error"});
+    closed0    = env.model.closed_by_port[d][p];
+    sealed0    = env.model.sealed[d][p];
+    predicted0 = env.model.predicted[d][p];
+
+    // A packet of three CXS flits held after its first, or a packet of two
+    // with no group end
+    saved[0]    = drv.len_min;
+    saved[1]    = drv.len_max;
+    saved[2]    = drv.gap_pct;
+    drv.gap_pct = 0;
+    if (open_packet) begin
+      drv.len_min   = 3 * env.cfg.cxs_bytes;
+      drv.len_max   = 3 * env.cfg.cxs_bytes;
+      drv.hold_mid  = 1'b1;
+      drv.pkt_limit = drv.generated + 1;
+    end else begin
+      drv.pkt_limit = drv.generated;
+      void'(drv.add_packet(2 * env.cfg.cxs_bytes));
+    end
+    start_cycle = snz_tb_cycle;
+    ready       = 1'b0;
+    while (!ready && snz_tb_cycle - start_cycle < 20000) begin
+      env.clocks(1);
+      if (open_packet) ready = drv.cur != null && env.imon[d][p].cur != null;
+      else ready = env.model.predicted[d][p] == predicted0 + 1;
+    end
+    env.clocks(20);
+    snz_tb_log::check(ready && env.ing_vif[d][p].activeack === 1'b1,
+                      $sformatf("%s: die %s ingress %0d has no %s open in RUN", label, die_name[d], p,
+                                open_packet ? "packet" : "group"));
+    if (!open_packet) begin
+      snz_tb_log::check(env.model.group_count[d][p] == 2 * env.cfg.cxs_slots,
+                        $sformatf("%s: %s group of %0d slots open, expected %0d", label,
+                                  env.model.stream_name(d, p), env.model.group_count[d][p],
+                                  2 * env.cfg.cxs_slots));
+    end
+
+    if (kind < 2) begin
+      // Quarantine entry
+      env.imon[d][p].parity_action = 1'b1;
+      if (kind == 0) drv.flip_validchk = 1'b1;
+      else drv.flip_crdrtnchk = 1'b1;
+      env.ingress_close(d, p, label);
+      start_cycle = snz_tb_cycle;
+      while (!env.ing_vif[d][p].deacthint && snz_tb_cycle - start_cycle < 64) env.clocks(1);
+      snz_tb_log::check(env.ing_vif[d][p].deacthint === 1'b1,
+                        $sformatf("%s: die %s ingress %0d no CXSDEACTHINT within 64 clocks of the error", label,
+                                  die_name[d], p));
+      wait_ingress_stop(env, d, p, 2000, label);
+      env.clocks(50);
+      port_status(env, d, p, ing_state, egr_state, ing_q, egr_q);
+      snz_tb_log::check(ing_state == 0 && ing_q && !egr_q,
+                        $sformatf("%s: die %s port %0d PORT_STATUS ingress state %0d quarantined %0d, egress quarantined %0d",
+                                  label, die_name[d], p, ing_state, ing_q, egr_q));
+      ing_delta = '{0, 0, 1, 0, 0};
+      egr_delta = '{0, 0};
+      expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, label);
+      expect_irq(env, d, 8 + p, label);
+    end else begin
+      // Upstream to STOP, the packet or group still open
+      drv.hold_stop = 1'b1;
+      wait_ingress_stop(env, d, p, 2000, label);
+      env.clocks(50);
+    end
+
+    // Egress of the port to STOP, then the clear, which resets the upstream
+    // and drops the rest of its packet
+    env.write_reg(d, PORT_CTRL, 32'h1 << p);
+    wait_egress_state(env, d, p, 1'b0, 5000, label);
+    env.write_reg(d, PORT_CTRL, (32'h1 << p) | (32'h10 << p));
+    start_cycle = snz_tb_cycle;
+    while (env.ing_vif[d][p].deacthint && snz_tb_cycle - start_cycle < 200) env.clocks(1);
+    port_status(env, d, p, ing_state, egr_state, ing_q, egr_q);
+    snz_tb_log::check(!ing_q && !egr_q && !env.ing_vif[d][p].deacthint,
+                      $sformatf("%s: die %s port %0d quarantined %0d and %0d, CXSDEACTHINT %0d after the clear", label,
+                                die_name[d], p, ing_q, egr_q, env.ing_vif[d][p].deacthint));
+    snz_tb_log::check(env.model.closed_by_port[d][p] - closed0 == longint'(open_packet)
+                      && env.model.sealed[d][p] - sealed0 == longint'(!open_packet),
+                      $sformatf("%s: %0d packet(s) closed and %0d group(s) sealed at die %s ingress %0d, expected %0d and %0d",
+                                label, env.model.closed_by_port[d][p] - closed0, env.model.sealed[d][p] - sealed0,
+                                die_name[d], p, open_packet, !open_packet));
+    env.write_reg(d, PORT_CTRL, 32'h0);
+    wait_egress_state(env, d, p, 1'b1, 5000, {label, " after the clear"});
+    if (kind == 2) begin
+      ing_delta = '{0, 0, 0, 0, 0};
+      egr_delta = '{0, 0};
+      expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, label);
+      expect_no_irq(env, d, 8 + p, label);
+    end
+
+    // Traffic again both ways, the closed packet or group delivered first
+    env.imon[d][p].parity_action = 1'b0;
+    drv.hold_stop = 1'b0;
+    drv.hold_mid  = 1'b0;
+    drv.len_min   = saved[0];
+    drv.len_max   = saved[1];
+    drv.gap_pct   = saved[2];
+    drv.pkt_limit = drv.generated + 30;
+    env.drv[1-d][p].pkt_limit = env.drv[1-d][p].generated + 30;
+    start_cycle = snz_tb_cycle;
+    while (drv.generated < drv.pkt_limit && snz_tb_cycle - start_cycle < 20000) env.clocks(16);
+    snz_tb_log::check(drv.generated == drv.pkt_limit,
+                      $sformatf("%s: die %s ingress %0d took %0d of 30 packets after the clear", label, die_name[d], p,
+                                30 - (drv.pkt_limit - drv.generated)));
+    env.model.last_progress = snz_tb_cycle;
+  endtask
+
+  // Entry by CXSVALIDCHK and by CXSCRDRTNCHK, then a clear, each with a
+  // packet and with a group open
+  static task quarantine_open(snz_tb_env env);
+    env.bring_up();
+    env.traffic(16, 256, 2, 20, 8);
+    env.add_packets(64'd1_000_000_000);
+    for (int k = 0; k < 6; k++) begin
+      string       kinds [3] = '{"CXSVALIDCHK", "CXSCRDRTNCHK", "clear"};
+      int unsigned kind;
+      bit          open_packet;
+      string       label;
+      kind        = k % 3;
+      open_packet = k < 3;
+      label = $sformatf("quarantine_open %s, %s open", kinds[kind], open_packet ? "packet" : "group");
+      ing_close_open(env, k % 2, (k + 1) % env.cfg.ports, kind, open_packet, label);
+    end
     env.clocks(3000);
     env.stop_traffic();
     env.drain(400000);
@@ -1277,6 +1444,7 @@ class snz_tb_port_tests;
       "parity_data":      parity_data(env);
       "parity_ing_ctrl":  parity_ing_ctrl(env);
       "parity_egr_ctrl":  parity_egr_ctrl(env);
+      "quarantine_open":  quarantine_open(env);
       "req_skew":         req_skew(env);
       "credit_activate":  credit_activate(env);
       "deact_inflight":   deact_inflight(env);
