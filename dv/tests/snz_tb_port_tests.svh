@@ -593,7 +593,7 @@ class snz_tb_port_tests;
     env.clocks(20);
     snz_tb_log::check(ready && env.ing_vif[d][p].activeack === 1'b1,
                       $sformatf("%s: die %s ingress %0d has no %s open in RUN", label, die_name[d], p,
-                                open_packet ? "packet" : "group"));
+                                open_packet ? string'("packet") : string'("group")));
     if (!open_packet) begin
       snz_tb_log::check(env.model.group_count[d][p] == 2 * env.cfg.cxs_slots,
                         $sformatf("%s: %s group of %0d slots open, expected %0d", label,
@@ -684,7 +684,8 @@ class snz_tb_port_tests;
       string       label;
       kind        = k % 3;
       open_packet = k < 3;
-      label = $sformatf("quarantine_open %s, %s open", kinds[kind], open_packet ? "packet" : "group");
+      label = $sformatf("quarantine_open %s, %s open", kinds[kind],
+                        open_packet ? string'("packet") : string'("group"));
       ing_close_open(env, k % 2, (k + 1) % env.cfg.ports, kind, open_packet, label);
     end
     env.clocks(3000);
