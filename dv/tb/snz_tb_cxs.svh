@@ -1019,9 +1019,10 @@ class snz_tb_cxs_monitor;
 
   // Quarantine entry or clear of an ingress: a packet open on the pins is
   // ended by one end-error slot with a group end, after the bytes already
-  // taken
+  // taken. The upstream group count restarts with the port.
   function void close_open();
     snz_tb_closed_pkt closed;
+    group_slots = 0;
     if (egress_rules || cur == null) return;
     closed                 = new();
     closed.data            = cur.data;
@@ -1035,7 +1036,6 @@ class snz_tb_cxs_monitor;
     closed.t_first         = cur.t_first;
     closed.t_last          = snz_tb_cycle;
     cur                    = null;
-    group_slots            = 0;
     packets++;
     bytes += closed.data.size();
     snz_tb_log::info($sformatf("%s: open packet of %0d bytes ended by one end-error slot", name,
