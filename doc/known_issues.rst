@@ -10,19 +10,7 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-The failing tests are listed below.
-
-==============================================  ==========================================================================
-Item                                            Reason
-==============================================  ==========================================================================
-parity_egr_ctrl, large build, seed 2 (make      Fails in make regress, not in make test (seed 1). After the egress parity
-regress)                                        error of die B port 3 in traffic, the test stops the upstream of ingress 3
-                                                and writes quarantine_clear, which resets the ingress too. The ingress
-                                                then gives its open group a group end on its last queued packet, as
-                                                section 2.4.5 and the registers chapter require, but the reference model
-                                                does not apply that rule and expects no group end. The packet data is
-                                                intact. The fix belongs in the model and the test, and is not made.
-==============================================  ==========================================================================
+No test is known to fail. ``dv/tests/known_failures.txt`` is empty.
 
 10.2 Targets and sign-off
 =========================
@@ -75,9 +63,6 @@ Link manager testbench                          The link manager has no unit tes
                                                 covered by the top-level tests only. The link unit testbench leaves the
                                                 bad-flit inputs of link_rx unconnected, so the bad-flit run is checked at
                                                 the top level only.
-Top-level port tests                            An ingress control error or quarantine with a packet open is not checked
-                                                at the top level, because its closing slot carries undefined data that the
-                                                reference model cannot compare.
 Top-level register tests                        The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
 ==============================================  ==========================================================================
 

@@ -52,7 +52,10 @@ Reference model        Predicts, for every ingress packet, the packet at the far
                        whose forced group end falls inside it, and marks the packets that
                        a link down or core reset may take (section 12.2). A packet that
                        started before a loss event is left out of the group count that
-                       the loss restarts.
+                       the loss restarts. At a quarantine entry or clear it ends a packet
+                       open at the ingress with one end-error slot and CXSLAST, whose 16
+                       bytes it does not compare, and otherwise gives an open group its
+                       group end on its last packet (section 2.4.5).
 Scoreboard             Matches every egress packet with the prediction of its stream.
 Lane monitor           One per direction, on the transmitting adapter. Rebuilds every flit
                        from the striping and lane map of section 3 and checks it, and
@@ -331,6 +334,14 @@ parity_egr_ctrl        CXSCRDGNTCHK, CXSACTIVEACKCHK and CXSDEACTHINTCHK inverte
                        After the clear the held packets are delivered exactly.
                        Then CXSCRDGNTCHK inverted with a packet open on the pins:
                        EGR_CLOSED rises by the packets lost, traffic resumes
+quarantine_open        A quarantine entry by CXSVALIDCHK and by CXSCRDRTNCHK in a    large, small
+                       clock without a flit, and a clear after the upstream left
+                       RUN, each with a packet open after its first CXS flit and
+                       with a whole packet sent without CXSLAST. The open packet
+                       arrives as that flit and one end-error slot with CXSLAST,
+                       and the open group ends on the whole packet.
+                       ING_CTRL_PARITY 1 and ing_quarantine at an entry, no count
+                       at a clear, then 30 packets exact each way
 req_skew               CXSACTIVEREQ and its check bit a clock apart on every edge,   large, small
                        both orders seen on every port, idle deactivation. No
                        control error, no quarantine, delivery exact
@@ -585,10 +596,11 @@ retrain request change and the last packer change, and on a machine loaded by
 CI and synthesis. It ran every test with seed 1 and 27 tests with seed 2, and
 639 runs were not started. Two runs failed. reg_port_counters with seed 1
 reached the 900 s limit without a verdict, while the same test and seed
-passed in 135 s in CI on the present tree. parity_egr_ctrl with seed 2 fails
-on the present tree too (section 10.1): the quarantine clear gives the open
-group of the ingress its group end, as specified, and the reference model
-does not expect it. After the retrain request change, review_retrain_sideband
+passed in 135 s in CI on the present tree. parity_egr_ctrl with seed 2
+failed because the reference model did not expect the group end that the
+quarantine clear gives the open group of the ingress. With the model
+corrected, parity_egr_ctrl passed with seeds 1 to 10 in the large build and
+1 to 3 in the small build. After the retrain request change, review_retrain_sideband
 was run with seeds 1 to 10 in both builds of the present tree by the same
 script, and all 20 runs passed.
 
@@ -1127,8 +1139,6 @@ The points below are not covered at the top level:
 
 * Link down by a fatal link error, which the lanes cannot cause without a
   flit with a good CRC and a broken slot map.
-* An ingress control error or quarantine with a packet open, whose closing
-  slot carries undefined data that the reference model cannot compare.
 * A link down is taken from CXSDEACTHINT on every ingress port, so a design
   that went down without asserting it would show as lost packets and
   session errors on the lanes rather than as a link down.
