@@ -13,7 +13,9 @@ class snz_tb_review_tests;
   localparam bit [11:0] LINK_CTRL     = 12'h010;
   localparam bit [11:0] PORT_CTRL     = 12'h020;
   localparam bit [11:0] BAD_THRESHOLD = 12'h044;
+  localparam bit [11:0] QUANTUM       = 12'h024;
   localparam bit [11:0] CRC_ERRORS    = 12'h100;
+  localparam bit [11:0] SEQ_ERRORS    = 12'h104;
   localparam bit [11:0] NAKS_SENT     = 12'h10C;
   localparam bit [11:0] RETRAINS      = 12'h11C;
   localparam bit [11:0] LINK_DOWNS    = 12'h120;
@@ -312,6 +314,368 @@ class snz_tb_review_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Retrain drain
+  // ---------------------------------------------------------------------------
+  // Error counters of both dies, taken as a base for a clean retrain
+  static task read_errors(snz_tb_env env, output bit [31:0] crc [2], output bit [31:0] seq [2],
+                          output bit [31:0] naks [2]);
+    for (int d = 0; d < 2; d++) begin
+      env.read_reg(d, CRC_ERRORS, crc[d]);
+      env.read_reg(d, SEQ_ERRORS, seq[d]);
+      env.read_reg(d, NAKS_SENT, naks[d]);
+    end
+  endtask
+
+  // Both dies request a retrain, the second offset clocks after the first.
+  // Seed 3 lengthens the lanes by 24 clocks each way and shortens the
+  // sideband to one clock, so flits are still on the lanes when the far
+  // request step can end. On a clean link no flit in flight may be counted
+  // as an error: CRC_ERRORS, SEQ_ERRORS and NAKS_SENT stay unchanged.
+  static task review_retrain_both(snz_tb_env env);
+    int unsigned first;
+    int unsigned offset;
+    longint      breaks0 [2];
+    bit [31:0]   retrains0 [2];
+    bit [31:0]   downs0 [2];
+    bit [31:0]   runs0 [2];
+    bit [31:0]   crc0 [2];
+    bit [31:0]   seq0 [2];
+    bit [31:0]   naks0 [2];
+    bit [31:0]   crc1 [2];
+    bit [31:0]   seq1 [2];
+    bit [31:0]   naks1 [2];
+    string       label;
+    bit [67:0]   none;
+    none   = '0;
+    first  = env.cfg.seed % 2;
+    offset = env.rng.range(0, 24);
+    if (env.cfg.seed % 3 == 0) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int l = 0; l < env.cfg.phys_lanes; l++) env.pif[d].delay_bits[l] += 32 * 24;
+        env.pif[d].sb_delay = 1;
+      end
+    end
+    label = $sformatf("review_retrain_both die %s first, die %s %0d clocks later", die_name(first),
+                      die_name(1 - first), offset);
+    env.bring_up();
+    env.traffic(4, 512, 2, 0, 0);
+    env.add_packets(64'd1_000_000_000);
+    idle_clocks(env, 2000);
+    snz_tb_health_tests::read_counts(env, retrains0, downs0, runs0);
+    read_errors(env, crc0, seq0, naks0);
+    for (int d = 0; d < 2; d++) breaks0[d] = env.lmon[d].data_breaks;
+    fork
+      env.write_reg(first, LINK_CTRL, 32'h0000_0003);
+      begin
+        env.clocks(offset);
+        env.write_reg(1 - first, LINK_CTRL, 32'h0000_0003);
+      end
+    join
+    snz_tb_health_tests::wait_retrain(env, breaks0, 40000, label);
+    idle_clocks(env, 3000);
+    read_errors(env, crc1, seq1, naks1);
+    for (int d = 0; d < 2; d++) begin
+      $display("MEASURE %s: die %s CRC_ERRORS +%0d SEQ_ERRORS +%0d NAKS_SENT +%0d", label, die_name(d),
+               crc1[d] - crc0[d], seq1[d] - seq0[d], naks1[d] - naks0[d]);
+      snz_tb_log::check(crc1[d] == crc0[d] && seq1[d] == seq0[d] && naks1[d] == naks0[d],
+                        $sformatf("%s: die %s counted CRC_ERRORS +%0d SEQ_ERRORS +%0d NAKS_SENT +%0d on a clean link",
+                                  label, die_name(d), crc1[d] - crc0[d], seq1[d] - seq0[d], naks1[d] - naks0[d]));
+      snz_tb_health_tests::expect_active(env, d, label);
+      snz_tb_health_tests::expect_reg(env, d, RETRAINS, "RETRAINS", retrains0[d] + 1, label);
+      snz_tb_health_tests::expect_reg(env, d, LINK_DOWNS, "LINK_DOWNS", downs0[d], label);
+      snz_tb_health_tests::expect_reg(env, d, BAD_FLIT_RUNS, "BAD_FLIT_RUNS", runs0[d], label);
+      snz_tb_tests::expect_map(env, d, none, label);
+    end
+    env.stop_traffic();
+    env.drain(300000);
+    env.final_checks();
+  endtask
+
+  // A retrain requested while a replay runs, with bad flits in both
+  // directions through the request step. One data flit of the asker is
+  // corrupted, so the far die sends a NAK and the asker replays. The request
+  // is written a seed-chosen time later, and from then on a burst of the
+  // asker's flits and a few of the far die's flits are corrupted while the
+  // flits drain. BAD_FLIT_THRESHOLD is 2 on both dies, so the far die can
+  // also report a bad-flit run before it enters RETRAIN. Expected from
+  // section 5.4: one retrain on each die, no link down, every packet once.
+  static task review_retrain_replay_drain(snz_tb_env env);
+    int unsigned asker;
+    int unsigned far;
+    int unsigned delay;
+    int unsigned burst;
+    longint      breaks0 [2];
+    bit [31:0]   retrains0 [2];
+    bit [31:0]   downs0 [2];
+    bit [31:0]   runs0 [2];
+    bit [31:0]   runs [2];
+    longint      replays0;
+    bit [31:0]   crc0 [2];
+    bit [31:0]   seq0 [2];
+    bit [31:0]   naks0 [2];
+    bit [31:0]   crc1 [2];
+    bit [31:0]   seq1 [2];
+    bit [31:0]   naks1 [2];
+    string       label;
+    bit [67:0]   none;
+    none  = '0;
+    asker = env.cfg.seed % 2;
+    far   = 1 - asker;
+    delay = env.rng.range(60, 160);
+    burst = env.cfg.is_small ? 12 : 40;
+    label = $sformatf("review_retrain_replay_drain asked by die %s, %0d clocks after a corrupted data flit",
+                      die_name(asker), delay);
+    env.bring_up();
+    for (int d = 0; d < 2; d++) env.write_reg(d, BAD_THRESHOLD, 2);
+    env.traffic(64, 64, 1, 0, 0);
+    env.add_packets(64'd1_000_000_000);
+    idle_clocks(env, 2000);
+    snz_tb_health_tests::read_counts(env, retrains0, downs0, runs0);
+    for (int d = 0; d < 2; d++) breaks0[d] = env.lmon[d].data_breaks;
+    replays0 = env.lmon[asker].replay_starts;
+    read_errors(env, crc0, seq0, naks0);
+
+    env.lmon[asker].corrupt_seq(8'(env.lmon[asker].next_seq + 8'd4), 0);
+    env.clocks(delay);
+    $display("MEASURE %s: replay running at the request %0d", label, env.lmon[asker].in_replay);
+    snz_tb_health_tests::schedule_burst(env, asker, snz_tb_health_tests::flit_start(env, asker, 4), burst);
+    snz_tb_health_tests::schedule_burst(env, far, snz_tb_health_tests::flit_start(env, far, 20), 3);
+    env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
+    snz_tb_health_tests::wait_retrain(env, breaks0, 40000, label);
+    idle_clocks(env, 3000);
+    snz_tb_log::check(env.lmon[asker].replay_starts > replays0,
+                      $sformatf("%s: no replay by die %s", label, die_name(asker)));
+    for (int d = 0; d < 2; d++) begin
+      snz_tb_health_tests::expect_active(env, d, label);
+      snz_tb_health_tests::expect_reg(env, d, RETRAINS, "RETRAINS", retrains0[d] + 1, label);
+      snz_tb_health_tests::expect_reg(env, d, LINK_DOWNS, "LINK_DOWNS", downs0[d], label);
+      env.read_reg(d, BAD_FLIT_RUNS, runs[d]);
+      snz_tb_tests::expect_map(env, d, none, label);
+    end
+    read_errors(env, crc1, seq1, naks1);
+    for (int d = 0; d < 2; d++) begin
+      $display("MEASURE %s: die %s CRC_ERRORS +%0d SEQ_ERRORS +%0d NAKS_SENT +%0d", label, die_name(d),
+               crc1[d] - crc0[d], seq1[d] - seq0[d], naks1[d] - naks0[d]);
+    end
+    $display("MEASURE %s: BAD_FLIT_RUNS +%0d at die %s, +%0d at die %s", label, runs[far] - runs0[far],
+             die_name(far), runs[asker] - runs0[asker], die_name(asker));
+    snz_tb_log::check(runs[asker] == runs0[asker] && runs[far] - runs0[far] <= 1,
+                      $sformatf("%s: BAD_FLIT_RUNS +%0d at the asker and +%0d at the far die, expected 0 and 0 or 1",
+                                label, runs[asker] - runs0[asker], runs[far] - runs0[far]));
+    env.stop_traffic();
+    env.drain(300000);
+    env.final_checks();
+  endtask
+
+  // A retrain requested as soon as the link is ACTIVE again after a retrain,
+  // before the far die can have been seen in ACTIVE. The request is kept
+  // until then (section 5.4), so the link retrains a second time.
+  static task review_retrain_first_active(snz_tb_env env);
+    int unsigned asker;
+    longint      breaks0 [2];
+    bit [31:0]   retrains0 [2];
+    bit [31:0]   downs0 [2];
+    bit [31:0]   runs0 [2];
+    bit [31:0]   crc0 [2];
+    bit [31:0]   seq0 [2];
+    bit [31:0]   naks0 [2];
+    bit [31:0]   crc1 [2];
+    bit [31:0]   seq1 [2];
+    bit [31:0]   naks1 [2];
+    longint      start_cycle;
+    longint      active_at;
+    string       label;
+    bit [67:0]   none;
+    none  = '0;
+    asker = env.cfg.seed % 2;
+    label = $sformatf("review_retrain_first_active asked by die %s", die_name(asker));
+    env.bring_up();
+    env.traffic(4, 512, 2, 0, 0);
+    env.add_packets(64'd1_000_000_000);
+    idle_clocks(env, 2000);
+    snz_tb_health_tests::read_counts(env, retrains0, downs0, runs0);
+    read_errors(env, crc0, seq0, naks0);
+    for (int d = 0; d < 2; d++) breaks0[d] = env.lmon[d].data_breaks;
+
+    // First retrain, then the second request in the first clock of ACTIVE
+    // of the asker
+    env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
+    start_cycle = snz_tb_cycle;
+    while (env.dif[asker].link_state != 4'd7 && snz_tb_cycle - start_cycle < 2000) env.clocks(1);
+    snz_tb_log::check(env.dif[asker].link_state == 4'd7, $sformatf("%s: no RETRAIN after the first request", label));
+    while (env.dif[asker].link_state != 4'd6 && snz_tb_cycle - start_cycle < 40000) begin
+      env.clocks(1);
+      env.model.last_progress = snz_tb_cycle;
+    end
+    active_at = snz_tb_cycle;
+    env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
+    $display("MEASURE %s: second request written %0d clocks after the return to ACTIVE, far die in state %0d",
+             label, snz_tb_cycle - active_at, env.dif[1 - asker].link_state);
+    start_cycle = snz_tb_cycle;
+    while (!(env.lmon[0].data_breaks >= breaks0[0] + 2 && env.lmon[1].data_breaks >= breaks0[1] + 2
+             && env.lmon[0].in_data && env.lmon[1].in_data) && snz_tb_cycle - start_cycle < 40000) begin
+      env.clocks(16);
+      env.model.last_progress = snz_tb_cycle;
+    end
+    idle_clocks(env, 3000);
+    read_errors(env, crc1, seq1, naks1);
+    for (int d = 0; d < 2; d++) begin
+      snz_tb_log::check(env.lmon[d].data_breaks == breaks0[d] + 2,
+                        $sformatf("%s %s: %0d break(s) in data, expected two retrains", label, env.lmon[d].name,
+                                  env.lmon[d].data_breaks - breaks0[d]));
+      snz_tb_log::check(crc1[d] == crc0[d] && seq1[d] == seq0[d] && naks1[d] == naks0[d],
+                        $sformatf("%s: die %s counted CRC_ERRORS +%0d SEQ_ERRORS +%0d NAKS_SENT +%0d on a clean link",
+                                  label, die_name(d), crc1[d] - crc0[d], seq1[d] - seq0[d], naks1[d] - naks0[d]));
+      snz_tb_health_tests::expect_active(env, d, label);
+      snz_tb_health_tests::expect_reg(env, d, RETRAINS, "RETRAINS", retrains0[d] + 2, label);
+      snz_tb_health_tests::expect_reg(env, d, LINK_DOWNS, "LINK_DOWNS", downs0[d], label);
+      snz_tb_health_tests::expect_reg(env, d, BAD_FLIT_RUNS, "BAD_FLIT_RUNS", runs0[d], label);
+      snz_tb_tests::expect_map(env, d, none, label);
+    end
+    env.stop_traffic();
+    env.drain(300000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packer shares at unequal quanta
+  // ---------------------------------------------------------------------------
+  // New data slots of every stream of direction d over window clocks
+  static task measure_shares(snz_tb_env env, int unsigned d, longint window, output longint slots [4]);
+    longint start [4];
+    for (int p = 0; p < 4; p++) start[p] = env.lmon[d].consumed[p];
+    idle_clocks(env, window);
+    for (int p = 0; p < 4; p++) slots[p] = env.lmon[d].consumed[p] - start[p];
+  endtask
+
+  // Shares against quantum / sum of the quanta (section 7.2.3.1), within 10
+  // percent relative as in the packer unit test
+  static function void check_shares(snz_tb_env env, longint slots [4], int unsigned quanta [4], string label);
+    longint total;
+    int unsigned sum;
+    total = 0;
+    sum   = 0;
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      total += slots[p];
+      sum   += quanta[p];
+    end
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      real share;
+      real expected;
+      share    = total == 0 ? 0.0 : real'(slots[p]) / real'(total);
+      expected = real'(quanta[p]) / real'(sum);
+      $display("MEASURE %s: stream %0d quantum %0d, %0d slots, share %0.4f, expected %0.4f", label, p, quanta[p],
+               slots[p], share, expected);
+      if (quanta[p] == 0) begin
+        snz_tb_log::check(slots[p] == 0, $sformatf("%s: stream %0d with quantum 0 sent %0d slots", label, p,
+                                                    slots[p]));
+      end else begin
+        snz_tb_log::check(share >= 0.9 * expected && share <= 1.1 * expected,
+                          $sformatf("%s: stream %0d share %0.4f, expected %0.4f within 10 percent", label, p, share,
+                                    expected));
+      end
+    end
+  endfunction
+
+  // Die A sends one packet per group on every port without gaps, of 64
+  // bytes (seed 1), 112 bytes (seed 2, so every run ends on a group
+  // boundary at the end of a flit with the deficit still positive) or 4 to
+  // 512 bytes (seed 3). The lanes are lengthened so that the retry window,
+  // not the CXS ports, limits the flit rate and every ingress queue stays
+  // full. Shares are measured at unequal quanta, after 40 QUANTUM writes of
+  // random values at random clocks, after a write that sets the quantum of
+  // port 0 to 0, and after the quanta are restored.
+  static task review_quantum_shares(snz_tb_env env);
+    int unsigned quanta [4];
+    int unsigned zeroed [4];
+    bit [31:0]   value;
+    longint      slots [4];
+    longint      window;
+    longint      before_zero;
+    string       label;
+    int unsigned len_min;
+    int unsigned len_max;
+    window = env.cfg.is_small ? 40000 : 16000;
+    case (env.cfg.seed % 3)
+      1: begin
+        len_min = 64;
+        len_max = 64;
+        if (env.cfg.is_small) quanta = '{16, 48, 0, 0};
+        else quanta = '{16, 48, 32, 64};
+      end
+      2: begin
+        len_min = 112;
+        len_max = 112;
+        if (env.cfg.is_small) quanta = '{21, 35, 0, 0};
+        else quanta = '{21, 35, 28, 42};
+      end
+      default: begin
+        len_min = 4;
+        len_max = 512;
+        if (env.cfg.is_small) quanta = '{32, 64, 0, 0};
+        else quanta = '{32, 96, 64, 128};
+      end
+    endcase
+    zeroed    = quanta;
+    zeroed[0] = 0;
+    label = $sformatf("review_quantum_shares %0d to %0d bytes", len_min, len_max);
+    for (int d = 0; d < 2; d++) begin
+      for (int l = 0; l < env.cfg.phys_lanes; l++) env.pif[d].delay_bits[l] += 32 * env.phy_delay;
+    end
+    env.bring_up();
+    value = '0;
+    for (int p = 0; p < 4; p++) value[8*p+:8] = 8'(quanta[p]);
+    env.write_reg(0, QUANTUM, value);
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      env.drv[0][p].len_min        = len_min;
+      env.drv[0][p].len_max        = len_max;
+      env.drv[0][p].group_pkts_max = 1;
+      env.drv[0][p].gap_pct        = 0;
+      env.drv[0][p].pkt_limit      = 64'd1_000_000_000;
+    end
+    env.model.last_progress = snz_tb_cycle;
+    idle_clocks(env, 4000);
+    measure_shares(env, 0, window, slots);
+    check_shares(env, slots, quanta, {label, " unequal quanta"});
+
+    // Random quanta written at random clocks, with the packer assertions
+    // checking the deficit state after every write
+    for (int k = 0; k < 40; k++) begin
+      bit [31:0] scramble;
+      env.clocks(env.rng.range(0, 40));
+      for (int p = 0; p < 4; p++) scramble[8*p+:8] = 8'(env.rng.range(1, 255));
+      env.write_reg(0, QUANTUM, scramble);
+      env.model.last_progress = snz_tb_cycle;
+    end
+    env.write_reg(0, QUANTUM, value);
+    idle_clocks(env, 2000);
+    measure_shares(env, 0, window, slots);
+    check_shares(env, slots, quanta, {label, " after random quantum writes"});
+
+    // Quantum of port 0 to 0 in a seed-chosen clock, then one turn's worth
+    // of clocks before the measurement
+    env.clocks(env.rng.range(0, 63));
+    value[7:0] = 8'd0;
+    before_zero = env.lmon[0].consumed[0];
+    env.write_reg(0, QUANTUM, value);
+    idle_clocks(env, 2000);
+    $display("MEASURE %s: stream 0 sent %0d slots after the quantum write", label,
+             env.lmon[0].consumed[0] - before_zero);
+    measure_shares(env, 0, window, slots);
+    check_shares(env, slots, zeroed, {label, " port 0 at quantum 0"});
+
+    // Restored, with the queue of port 0 full
+    value[7:0] = 8'(quanta[0]);
+    env.write_reg(0, QUANTUM, value);
+    idle_clocks(env, 2000);
+    measure_shares(env, 0, window, slots);
+    check_shares(env, slots, quanta, {label, " quanta restored"});
+    env.stop_traffic();
+    env.drain(600000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
@@ -320,6 +684,10 @@ class snz_tb_review_tests;
       "review_quarantine_queued": review_quarantine_queued(env);
       "review_retrain_sideband":  review_retrain_sideband(env);
       "review_dead_direction":    review_dead_direction(env);
+      "review_retrain_both":         review_retrain_both(env);
+      "review_retrain_replay_drain": review_retrain_replay_drain(env);
+      "review_retrain_first_active": review_retrain_first_active(env);
+      "review_quantum_shares":       review_quantum_shares(env);
       default: found = 1'b0;
     endcase
   endtask
