@@ -175,8 +175,11 @@ by its own request raises ``o_retrain`` at once but keeps its transmit link
 layer running. It raises ``o_tx_retrain`` two clocks after it receives a
 RETRAIN message of the new round. A side that enters RETRAIN on the far
 side's message raises both in the same clock. Once ``o_tx_retrain`` is high,
-the lanes stay in DATA for at least 16 more clocks, so that the flits already
-in the link layer pipeline and the lane gearbox leave whole. The side's own
+the transmit link layer drops the flits in its pipeline (section 7.3.2), and
+the lanes stay in DATA for at least 16 more clocks, so that a flit already in
+the lane gearbox leaves whole. A data flit dropped there has not reached the
+far side, so it is still unacknowledged and the replay that follows the
+retrain sends it. The side's own
 part of the request step (the done flag of its RETRAIN message) is complete
 after these 16 clocks, and the step then ends by the rule of section 5.2.
 Each receiver is therefore in RETRAIN before the far lanes stop carrying
