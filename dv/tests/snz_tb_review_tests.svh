@@ -473,9 +473,12 @@ class snz_tb_review_tests;
     env.final_checks();
   endtask
 
-  // A retrain requested as soon as the link is ACTIVE again after a retrain,
-  // before the far die can have been seen in ACTIVE. The request is kept
-  // until then (section 5.4), so the link retrains a second time.
+  // Retrain requests written back to back while the asker is in RETRAIN,
+  // from a seed-chosen phase, so that the request in flight when the asker
+  // returns to ACTIVE lands in one of its first clocks there (or in the
+  // last clocks of RETRAIN, where it has no effect). One more request
+  // follows in ACTIVE. A request is kept until the far die has been seen in
+  // ACTIVE (section 5.4), so the link retrains exactly once more either way.
   static task review_retrain_first_active(snz_tb_env env);
     int unsigned asker;
     longint      breaks0 [2];
@@ -490,6 +493,9 @@ class snz_tb_review_tests;
     bit [31:0]   naks1 [2];
     longint      start_cycle;
     longint      active_at;
+    longint      write_start;
+    longint      write_end;
+    int unsigned writes;
     string       label;
     bit [67:0]   none;
     none  = '0;
@@ -503,20 +509,34 @@ class snz_tb_review_tests;
     read_errors(env, crc0, seq0, naks0);
     for (int d = 0; d < 2; d++) breaks0[d] = env.lmon[d].data_breaks;
 
-    // First retrain, then the second request in the first clock of ACTIVE
-    // of the asker
     env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
     start_cycle = snz_tb_cycle;
     while (env.dif[asker].link_state != 4'd7 && snz_tb_cycle - start_cycle < 2000) env.clocks(1);
     snz_tb_log::check(env.dif[asker].link_state == 4'd7, $sformatf("%s: no RETRAIN after the first request", label));
-    while (env.dif[asker].link_state != 4'd6 && snz_tb_cycle - start_cycle < 40000) begin
-      env.clocks(1);
-      env.model.last_progress = snz_tb_cycle;
-    end
-    active_at = snz_tb_cycle;
+    active_at = -1;
+    writes    = 0;
+    fork
+      begin
+        while (env.dif[asker].link_state != 4'd6 && snz_tb_cycle - start_cycle < 40000) begin
+          env.clocks(1);
+          env.model.last_progress = snz_tb_cycle;
+        end
+        active_at = snz_tb_cycle;
+      end
+      begin
+        env.clocks(env.rng.range(0, 47));
+        while (active_at < 0 && snz_tb_cycle - start_cycle < 40000) begin
+          write_start = snz_tb_cycle;
+          env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
+          write_end = snz_tb_cycle;
+          writes++;
+        end
+      end
+    join
+    $display("MEASURE %s: %0d requests written in RETRAIN, the last from clock %0d to %0d of ACTIVE", label,
+             writes, write_start - active_at, write_end - active_at);
     env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
-    $display("MEASURE %s: second request written %0d clocks after the return to ACTIVE, far die in state %0d",
-             label, snz_tb_cycle - active_at, env.dif[1 - asker].link_state);
+    $display("MEASURE %s: one more request completed in clock %0d of ACTIVE", label, snz_tb_cycle - active_at);
     start_cycle = snz_tb_cycle;
     while (!(env.lmon[0].data_breaks >= breaks0[0] + 2 && env.lmon[1].data_breaks >= breaks0[1] + 2
              && env.lmon[0].in_data && env.lmon[1].in_data) && snz_tb_cycle - start_cycle < 40000) begin
@@ -549,14 +569,50 @@ class snz_tb_review_tests;
   // New data slots of every stream of direction d over window clocks
   static task measure_shares(snz_tb_env env, int unsigned d, longint window, output longint slots [4]);
     longint start [4];
-    for (int p = 0; p < 4; p++) start[p] = env.lmon[d].consumed[p];
+    for (int p = 0; p < 4; p++) begin
+      start[p]                       = env.lmon[d].consumed[p];
+      env.lmon[d].max_outstanding[p] = 0;
+    end
     idle_clocks(env, window);
     for (int p = 0; p < 4; p++) slots[p] = env.lmon[d].consumed[p] - start[p];
     for (int p = 0; p < env.cfg.ports; p++) begin
-      $display("MEASURE review_quantum_shares: stream %0d at most %0d of %0d pool slots outstanding so far", p,
+      $display("MEASURE review_quantum_shares: stream %0d at most %0d of %0d pool slots outstanding", p,
                env.lmon[d].max_outstanding[p], env.cfg.pool_slots);
     end
   endtask
+
+  // A stream whose outstanding slots reach its pool is limited by credit,
+  // forfeits its turns and gets at most its quantum's share (section
+  // 7.2.3.1). The others are checked as before.
+  static function void check_limited_shares(snz_tb_env env, longint slots [4], int unsigned quanta [4],
+                                            string label);
+    longint total;
+    int unsigned sum;
+    int unsigned limited;
+    total   = 0;
+    sum     = 0;
+    limited = 0;
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      total += slots[p];
+      sum   += quanta[p];
+    end
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      real share;
+      real expected;
+      bit  at_pool;
+      share    = total == 0 ? 0.0 : real'(slots[p]) / real'(total);
+      expected = real'(quanta[p]) / real'(sum);
+      at_pool  = env.lmon[0].max_outstanding[p] >= env.cfg.pool_slots - 31;
+      if (at_pool) limited++;
+      $display("MEASURE %s: stream %0d quantum %0d, share %0.4f, expected %0.4f, %s", label, p, quanta[p], share,
+               expected, at_pool ? "limited by credit" : "not at its pool");
+      if (at_pool) begin
+        snz_tb_log::check(share <= 1.1 * expected, $sformatf("%s: stream %0d limited by credit has share %0.4f, above %0.4f",
+                                                             label, p, share, expected));
+      end
+    end
+    snz_tb_log::check(limited != 0, $sformatf("%s: no stream reached its pool", label));
+  endfunction
 
   // Shares against quantum / sum of the quanta (section 7.2.3.1), within 10
   // percent relative as in the packer unit test
@@ -686,6 +742,16 @@ class snz_tb_review_tests;
     idle_clocks(env, 2000);
     measure_shares(env, 0, window, slots);
     check_shares(env, slots, quanta, {label, " quanta restored"});
+
+    // Quanta far apart, where the stream of the largest quantum cannot
+    // carry its share over the credit loop
+    if (env.cfg.is_small) quanta = '{16, 48, 0, 0};
+    else quanta = '{16, 48, 32, 96};
+    for (int p = 0; p < 4; p++) value[8*p+:8] = 8'(quanta[p]);
+    env.write_reg(0, QUANTUM, value);
+    idle_clocks(env, 2000);
+    measure_shares(env, 0, window, slots);
+    check_limited_shares(env, slots, quanta, {label, " quanta far apart"});
     env.stop_traffic();
     env.drain(600000);
     env.final_checks();
