@@ -421,8 +421,8 @@ class snz_tb_review_tests;
     none  = '0;
     asker = env.cfg.seed % 2;
     far   = 1 - asker;
-    delay = env.rng.range(90, 200);
-    burst = env.cfg.is_small ? 12 : 40;
+    delay = env.rng.range(70, 180);
+    burst = env.cfg.is_small ? 16 : 60;
     label = $sformatf("review_retrain_replay_drain asked by die %s, %0d clocks after a corrupted data flit",
                       die_name(asker), delay);
     env.bring_up();
@@ -436,14 +436,14 @@ class snz_tb_review_tests;
     read_errors(env, crc0, seq0, naks0);
 
     // The corrupted flit brings a NAK back about one round trip later, and
-    // the replay then lasts about one round trip. The burst starts 20
-    // clocks before the write, so that its flits reach the far die around
-    // the clock in which the request does.
+    // the replay then lasts about one round trip. The burst starts 40
+    // clocks before the write, so that its first flits reach the far die
+    // while it is still ACTIVE and the rest after it enters RETRAIN.
     env.lmon[asker].corrupt_seq(8'(env.lmon[asker].next_seq + 8'd4), 0);
     env.clocks(delay);
     snz_tb_health_tests::schedule_burst(env, asker, snz_tb_health_tests::flit_start(env, asker, 4), burst);
     snz_tb_health_tests::schedule_burst(env, far, snz_tb_health_tests::flit_start(env, far, 40), 3);
-    env.clocks(20);
+    env.clocks(40);
     env.write_reg(asker, LINK_CTRL, 32'h0000_0003);
     $display("MEASURE %s: replay running on the lanes when the write completed: %0d", label,
              env.lmon[asker].in_replay);
