@@ -126,10 +126,7 @@ and a group may start only while the deficit is above zero. A group that starts
 is finished even when it drives the deficit negative, and the negative value is
 carried into the port's next turn. A turn that ends because nothing more is
 eligible forfeits a positive deficit. A port with a quantum of zero is never
-served. Under saturation the long-term slot shares follow the quanta. A port
-whose next group lacks remote credit has nothing eligible and forfeits, so a
-stream that its pool and the credit loop limit gets less than its quantum's
-share, and the other ports take the rest.
+served. Under saturation the long-term slot shares follow the quanta.
 
 7.2.3.2 Group eligibility
 -------------------------

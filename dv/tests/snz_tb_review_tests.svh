@@ -569,94 +569,39 @@ class snz_tb_review_tests;
   // New data slots of every stream of direction d over window clocks
   static task measure_shares(snz_tb_env env, int unsigned d, longint window, output longint slots [4]);
     longint start [4];
+    longint stalled [4];
     for (int p = 0; p < 4; p++) begin
       start[p]                       = env.lmon[d].consumed[p];
       env.lmon[d].max_outstanding[p] = 0;
+      stalled[p]                     = 0;
     end
-    idle_clocks(env, window);
+
+    // Clocks in which the upstream of a port has a packet to send and no
+    // credit, so that its ingress queue is the limit
+    for (longint c = 0; c < window; c++) begin
+      env.clocks(1);
+      if (c % 16 == 0) env.model.last_progress = snz_tb_cycle;
+      for (int p = 0; p < env.cfg.ports; p++) begin
+        if (env.drv[d][p].credits == 0 && env.drv[d][p].has_work()) stalled[p]++;
+      end
+    end
     for (int p = 0; p < 4; p++) slots[p] = env.lmon[d].consumed[p] - start[p];
     for (int p = 0; p < env.cfg.ports; p++) begin
-      $display("MEASURE review_quantum_shares: stream %0d at most %0d of %0d pool slots outstanding", p,
-               env.lmon[d].max_outstanding[p], env.cfg.pool_slots);
+      $display("MEASURE review_quantum_shares: stream %0d %0.4f slots per clock, at most %0d of %0d pool slots outstanding, upstream without credit in %0.3f of the clocks",
+               p, real'(slots[p]) / real'(window), env.lmon[d].max_outstanding[p], env.cfg.pool_slots,
+               real'(stalled[p]) / real'(window));
     end
   endtask
-
-  // A stream whose outstanding slots reach its pool is limited by credit,
-  // forfeits its turns and gets at most its quantum's share (section
-  // 7.2.3.1). The others are checked as before.
-  static function void check_limited_shares(snz_tb_env env, longint slots [4], int unsigned quanta [4],
-                                            string label);
-    longint total;
-    int unsigned sum;
-    int unsigned limited;
-    total   = 0;
-    sum     = 0;
-    limited = 0;
-    for (int p = 0; p < env.cfg.ports; p++) begin
-      total += slots[p];
-      sum   += quanta[p];
-    end
-    for (int p = 0; p < env.cfg.ports; p++) begin
-      real share;
-      real expected;
-      bit  at_pool;
-      share    = total == 0 ? 0.0 : real'(slots[p]) / real'(total);
-      expected = real'(quanta[p]) / real'(sum);
-      at_pool  = env.lmon[0].max_outstanding[p] >= env.cfg.pool_slots - 31;
-      if (at_pool) limited++;
-      $display("MEASURE %s: stream %0d quantum %0d, share %0.4f, expected %0.4f, %s", label, p, quanta[p], share,
-               expected, at_pool ? "limited by credit" : "not at its pool");
-      if (at_pool) begin
-        snz_tb_log::check(share <= 1.1 * expected, $sformatf("%s: stream %0d limited by credit has share %0.4f, above %0.4f",
-                                                             label, p, share, expected));
-      end
-    end
-    snz_tb_log::check(limited != 0, $sformatf("%s: no stream reached its pool", label));
-  endfunction
-
-  // Shares against quantum / sum of the quanta (section 7.2.3.1), within 10
-  // percent relative as in the packer unit test
-  static function void check_shares(snz_tb_env env, longint slots [4], int unsigned quanta [4], string label,
-                                    bit only_zero = 1'b0);
-    longint total;
-    int unsigned sum;
-    total = 0;
-    sum   = 0;
-    for (int p = 0; p < env.cfg.ports; p++) begin
-      total += slots[p];
-      sum   += quanta[p];
-    end
-    for (int p = 0; p < env.cfg.ports; p++) begin
-      real share;
-      real expected;
-      share    = total == 0 ? 0.0 : real'(slots[p]) / real'(total);
-      expected = real'(quanta[p]) / real'(sum);
-      $display("MEASURE %s: stream %0d quantum %0d, %0d slots, share %0.4f, expected %0.4f", label, p, quanta[p],
-               slots[p], share, expected);
-      if (quanta[p] == 0) begin
-        snz_tb_log::check(slots[p] == 0, $sformatf("%s: stream %0d with quantum 0 sent %0d slots", label, p,
-                                                    slots[p]));
-      end else if (!only_zero) begin
-        snz_tb_log::check(share >= 0.9 * expected && share <= 1.1 * expected,
-                          $sformatf("%s: stream %0d share %0.4f, expected %0.4f within 10 percent", label, p, share,
-                                    expected));
-      end
-    end
-  endfunction
 
   // Die A sends one packet per group on every port without gaps, of 64
   // bytes (seed 1), 112 bytes (seed 2, so every run ends on a group
   // boundary at the end of a flit with the deficit still positive) or 4 to
   // 512 bytes (seed 3). The lanes are lengthened so that the retry window,
   // not the CXS ports, limits the flit rate and every ingress queue stays
-  // full. A stream is also limited by its pool over the credit loop, which
-  // the longer lanes stretch too (about 1.25 slots per clock in the small
-  // build with both streams busy), so the quanta give every port a share
-  // that it can carry, and unequal quanta far apart are left to the packer
-  // unit test. Shares are measured at unequal quanta, after 40 QUANTUM
-  // writes of random values at random clocks, after a write that sets the
-  // quantum of port 0 to 0 (only stream 0 is checked), and after the quanta
-  // are restored.
+  // full. Shares are measured at unequal quanta, after 40 QUANTUM writes
+  // of random values at random clocks, after a write that sets the quantum
+  // of port 0 to 0 (only stream 0 is checked), after the quanta are
+  // restored, and at quanta far apart (16 and 48 in the small build).
   static task review_quantum_shares(snz_tb_env env);
     int unsigned quanta [4];
     int unsigned zeroed [4];
@@ -743,15 +688,14 @@ class snz_tb_review_tests;
     measure_shares(env, 0, window, slots);
     check_shares(env, slots, quanta, {label, " quanta restored"});
 
-    // Quanta far apart, where the stream of the largest quantum cannot
-    // carry its share over the credit loop
+    // Quanta far apart, with the upstream stall of every port reported
     if (env.cfg.is_small) quanta = '{16, 48, 0, 0};
     else quanta = '{16, 48, 32, 96};
     for (int p = 0; p < 4; p++) value[8*p+:8] = 8'(quanta[p]);
     env.write_reg(0, QUANTUM, value);
     idle_clocks(env, 2000);
     measure_shares(env, 0, window, slots);
-    check_limited_shares(env, slots, quanta, {label, " quanta far apart"});
+    check_shares(env, slots, quanta, {label, " quanta far apart"});
     env.stop_traffic();
     env.drain(600000);
     env.final_checks();
