@@ -593,6 +593,36 @@ class snz_tb_review_tests;
     end
   endtask
 
+  // Shares against quantum / sum of the quanta (section 7.2.3.1), within 10
+  // percent relative as in the packer unit test
+  static function void check_shares(snz_tb_env env, longint slots [4], int unsigned quanta [4], string label,
+                                    bit only_zero = 1'b0);
+    longint total;
+    int unsigned sum;
+    total = 0;
+    sum   = 0;
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      total += slots[p];
+      sum   += quanta[p];
+    end
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      real share;
+      real expected;
+      share    = total == 0 ? 0.0 : real'(slots[p]) / real'(total);
+      expected = real'(quanta[p]) / real'(sum);
+      $display("MEASURE %s: stream %0d quantum %0d, %0d slots, share %0.4f, expected %0.4f", label, p, quanta[p],
+               slots[p], share, expected);
+      if (quanta[p] == 0) begin
+        snz_tb_log::check(slots[p] == 0, $sformatf("%s: stream %0d with quantum 0 sent %0d slots", label, p,
+                                                    slots[p]));
+      end else if (!only_zero) begin
+        snz_tb_log::check(share >= 0.9 * expected && share <= 1.1 * expected,
+                          $sformatf("%s: stream %0d share %0.4f, expected %0.4f within 10 percent", label, p, share,
+                                    expected));
+      end
+    end
+  endfunction
+
   // Die A sends one packet per group on every port without gaps, of 64
   // bytes (seed 1), 112 bytes (seed 2, so every run ends on a group
   // boundary at the end of a flit with the deficit still positive) or 4 to
