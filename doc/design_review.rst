@@ -3,8 +3,8 @@
 ================
 
 The architecture was reviewed before design work began, a second set of cases
-was raised against the plan later, and three later changes to the architecture
-were reviewed in the same way. Each row gives the failing case, its severity,
+was raised against the plan later, and two sets of three later changes to the
+architecture were reviewed in the same way. Each row gives the failing case, its severity,
 the fix or the reason for none, and the test or run that covers it. Section 10
 lists what is still open.
 
@@ -190,3 +190,103 @@ whole window behind, so the receiver classifies data and idle flits
 separately (top test idle_window_ahead). An idle flit sent ahead of the first
 flit of a replay causes a needless NAK, so the retry buffer read fills the
 first replay flit cycle (top test replay_no_idle).
+
+9.5 Fourth review
+=================
+
+Three later changes were reviewed against the requirements and this datasheet
+alone. They are the deferred deficit update of the packer (section 7.2.3.4),
+the flit drain of the retrain request step (section 5.4) and the release
+fields of the BUILD register (section 6.2) with the C header. The cases below
+were worked through clock by clock and showed no fault:
+
+* a deficit that reaches 0 or goes negative in the clock in which its turn
+  ends, with the port reached again in the next flit, where the level plus one
+  quantum (plus two after a fresh turn, the quantum alone after a forfeit) is
+  shifted by the take still pending, so no take is lost or applied twice
+* the range of the deficit, from -31 (a 32-slot group started at 1) to 255 (a
+  fresh turn at the largest quantum), because a positive deficit never
+  outlives its turn, which stays inside the 11-bit level and the plus or minus
+  256 of snz_deficit_in_range_a
+* a link down in the clock of a take, which clears the level while the
+  ingress ignores the take, and a quarantine or its clear, which changes the
+  queue view and no deficit
+* QUANTUM written 40 times at random clocks under saturated traffic with the
+  packer assertions on, and a quantum of 0 written in mid-turn, after which
+  the port finishes the turn in progress (21 to 76 slots in the small build,
+  counted on the lanes) and then sends nothing
+* slot shares at unequal quanta with 64-byte, 112-byte and 4 to 512-byte
+  packets, which match quantum / sum of the quanta to within 0.1 percent in
+  the small build while every port can carry its share (the 112-byte case
+  ends every run on a group boundary at the end of a flit with the deficit
+  still positive)
+* both dies requesting a retrain in the same clock or up to 24 clocks apart,
+  where each raises ``o_tx_retrain`` only after the RETRAIN message of the
+  other, so each receiver is in RETRAIN before the far lanes stop
+* a retrain request while a replay runs, with NAKs, a bad-flit run on the far
+  die and bad flits both ways in the request step. The asker keeps replaying
+  until ``o_tx_retrain``, replays outside ACTIVE do not count towards
+  ``retrain_threshold``, and the replay after the retrain sends every
+  unacknowledged flit
+* the drain against the round trip. The far die can leave the request step
+  about 45 clocks after the asker stops, before the asker's last flits have
+  crossed 47 to 51 clocks of lanes (71 to 75 in seed 3 of
+  review_retrain_both, with a one-clock sideband). Those flits are lost on the
+  lanes while the far receiver is in RETRAIN, so nothing is counted, and they
+  are unacknowledged, so the replay sends them again. No flit is cut short
+  and no counter rises on a clean link
+* retrain requests written back to back through RETRAIN, so that one lands
+  in the first clocks of ACTIVE after the retrain (the last write started 0,
+  18 and 30 clocks before the return and took 42 clocks), which retrain the
+  link exactly once more
+* the BUILD fields against the register table, ``scripts/gen_regs.csv`` and
+  the header, which the generator reproduces byte for byte
+
+The faults found are listed below.
+
+====  ============================================  ========  ==================================================  ========================================
+No.   Failing case                                  Severity  Fix                                                 Test or run
+====  ============================================  ========  ==================================================  ========================================
+1     Clock c: o_tx_retrain rises with data flits   Low       None in the logic. Section 5.4 now says that the    Top tests review_retrain_both (seeds 1
+      n-3 to n in the four stages of the transmit             transmit pipeline is dropped, that the drain        to 3, no flit cut short, CRC_ERRORS,
+      pipeline. Section 5.4 said the 16-clock                 covers the lane gearbox, and that a dropped data    SEQ_ERRORS and NAKS_SENT unchanged),
+      drain lets the flits already in the link                flit is still unacknowledged and is sent by the     retrain_traffic, and the assertion in
+      layer pipeline leave whole, so a checker                replay                                              every test
+      expects n-3 to n on the lanes before the
+      lanes leave DATA. Sections 4.5 and 7.3.2
+      clear the pipeline valid bits, so no flit
+      leaves after clock c + 1
+      (snz_link_tx_retrain_drop_a), and n-3 to n
+      reach the far side only in the replay after
+      the retrain
+2     Small build, seeds 1 to 3. Die A asks at r    Low       None in the logic, because the flits are replayed   Top test review_retrain_replay_drain
+      with a replay running and keeps sending                 and the count is diagnostic. Section 7.3.3 now      (seeds 1 to 3, counts reported as
+      until B's RETRAIN message returns. A burst              says that every ahead flit raises seq_error while   MEASURE lines)
+      of 16 of A's flits is corrupted around r,               i_retrain is high
+      and 3 of B's flits soon after. B counts the
+      first bad flits in ACTIVE (one bad-flit run
+      at threshold 2), enters RETRAIN on A's
+      message and drops the rest without
+      crc_error, because its first-good-flit flag
+      and discard state are held at 0. Every good
+      flit of A that follows until A stops is then
+      ahead and raises seq_error, and SEQ_ERRORS
+      at B rose by 7. A counted +8 to +9 for the 3
+      flits of B with CRC_ERRORS +0. In ACTIVE
+      those flits arrive in discard state and
+      raise nothing. The datasheet gave no rule
+      for this count, and the drain keeps the
+      asker's flits flowing into the far RETRAIN
+      for about 33 clocks plus two sideband delays
+      longer than before
+3     BUILD bits 31:24 now hold the release number  Low       The table row must read FF0FFFF1, which is a        Top test reg_reset (seeds 1 to 3), which
+      (1.0 reads 0x10044040 in the large build and            change to the test input and not to the datasheet,  compares BUILD with the value of the
+      0x10011021 in the small build), but the                 the header or the logic. The header regenerated     parameter table and release 1.0
+      reset table of the register test, typed from            from the register table is identical to the one
+      section 6.2, still gives the BUILD field                committed
+      mask as 000FFFF1. The mask of a read-only
+      register is not used today, so no check
+      fails, but a check of defined bits against
+      that table would call the release fields
+      undefined
+====  ============================================  ========  ==================================================  ========================================

@@ -172,12 +172,13 @@ good flit flag return to their link-up values, and flits still in the CRC
 stages are dropped in the sequence stage. Retrain clears the first good flit
 flag as well and holds it clear while ``i_retrain`` is high, together with the
 discard state and the pending NAK, because the far lanes can still send
-alignment markers when the link returns to ACTIVE. A flit ignored in this way is never lost silently,
-because the next good flit is then ahead. Because discard state is held
-clear, every CRC-good flit that is ahead while ``i_retrain`` is high raises
-``seq_error``. One flit lost in the retrain request step therefore adds one
-to SEQ_ERRORS for each flit that arrives after it until the far lanes stop
-carrying flits, where one lost flit in ACTIVE adds one in all.
+alignment markers when the link returns to ACTIVE. A flit ignored in this way
+is never lost silently, because the next good flit is then ahead. Because
+discard state is held clear, every CRC-good flit that is ahead while
+``i_retrain`` is high raises ``seq_error``. One flit lost in the retrain
+request step therefore adds one to SEQ_ERRORS for each flit that arrives after
+it until the far lanes stop carrying flits, where one lost flit in ACTIVE adds
+one in all.
 
 The state registers of the receiver are listed below.
 

@@ -170,21 +170,20 @@ earlier round are ignored. When both sides request a retrain at once, both
 move to the same round and each accepts the other's messages.
 
 A receiver counts bad flits until its own side enters RETRAIN, so the far
-transmitter must keep sending flits until then. A side that enters RETRAIN
-by its own request raises ``o_retrain`` at once but keeps its transmit link
-layer running. It raises ``o_tx_retrain`` two clocks after it receives a
-RETRAIN message of the new round. A side that enters RETRAIN on the far
-side's message raises both in the same clock. Once ``o_tx_retrain`` is high,
-the transmit link layer drops the flits in its pipeline (section 7.3.2), and
-the lanes stay in DATA for at least 16 more clocks, so that a flit already in
-the lane gearbox leaves whole. A data flit dropped there has not reached the
-far side, so it is still unacknowledged and the replay that follows the
-retrain sends it. The side's own
-part of the request step (the done flag of its RETRAIN message) is complete
-after these 16 clocks, and the step then ends by the rule of section 5.2.
-Each receiver is therefore in RETRAIN before the far lanes stop carrying
-flits, and the flits sent in the request step are accepted as usual or sent
-again by the replay that follows the retrain.
+transmitter must keep sending flits until then. A side that enters RETRAIN by
+its own request raises ``o_retrain`` at once but keeps its transmit link layer
+running. It raises ``o_tx_retrain`` two clocks after it receives a RETRAIN
+message of the new round. A side that enters RETRAIN on the far side's message
+raises both in the same clock. Once ``o_tx_retrain`` is high, the transmit
+link layer drops the flits in its pipeline (section 7.3.2), and the lanes stay
+in DATA for at least 16 more clocks, so that a flit already in the lane
+gearbox leaves whole. A data flit dropped there has not reached the far side,
+so it is still unacknowledged and the replay that follows the retrain sends
+it. The side's own part of the request step (the done flag of its RETRAIN
+message) is complete after these 16 clocks, and the step then ends by the rule
+of section 5.2. Each receiver is therefore in RETRAIN before the far lanes
+stop carrying flits, and the flits sent in the request step are accepted as
+usual or sent again by the replay that follows the retrain.
 
 5.5 Sideband messages
 =====================
