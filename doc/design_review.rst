@@ -219,7 +219,14 @@ were worked through clock by clock and showed no fault:
   packets, which match quantum / sum of the quanta to within 0.1 percent in
   the small build while every port can carry its share (the 112-byte case
   ends every run on a group boundary at the end of a flit with the deficit
-  still positive)
+  still positive). At quanta 16 and 48 the port of quantum 48 gets no more
+  than about 1.25 to 1.45 slots per clock through its ingress at the top
+  level, so it is not saturated, and the port of quantum 16 takes the rest
+  (36 and 38 percent with 64 and 112-byte packets, 26 percent with 4 to 512
+  bytes, against a quantum share of 25), as a work-conserving round robin
+  must. Quanta far
+  apart under saturation are left to the fairness scenario of the packer unit
+  test
 * both dies requesting a retrain in the same clock or up to 24 clocks apart,
   where each raises ``o_tx_retrain`` only after the RETRAIN message of the
   other, so each receiver is in RETRAIN before the far lanes stop
@@ -242,7 +249,8 @@ were worked through clock by clock and showed no fault:
 * the BUILD fields against the register table, ``scripts/gen_regs.csv`` and
   the header, which the generator reproduces byte for byte
 
-The faults found are listed below.
+The tests named here were run in the small build with seeds 1 to 3, and the
+large build was not run. The faults found are listed below.
 
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run
