@@ -267,26 +267,26 @@ No.   Failing case                                  Severity  Fix               
       (snz_link_tx_retrain_drop_a), and n-3 to n
       reach the far side only in the replay after
       the retrain
-2     Small build, seeds 1 to 3. Die A asks at r    Low       None in the logic, because the flits are replayed   Top test review_retrain_replay_drain
-      with a replay running and keeps sending                 and the count is diagnostic. Section 7.3.3 now      (seeds 1 to 3, counts reported as
-      until B's RETRAIN message returns. A burst              says that every ahead flit raises seq_error while   MEASURE lines)
-      of 16 of A's flits is corrupted around r,               i_retrain is high
-      and 3 of B's flits soon after. B counts the
-      first bad flits in ACTIVE (one bad-flit run
-      at threshold 2), enters RETRAIN on A's
-      message and drops the rest without
-      crc_error, because its first-good-flit flag
-      and discard state are held at 0. Every good
-      flit of A that follows until A stops is then
-      ahead and raises seq_error, and SEQ_ERRORS
-      at B rose by 7. A counted +8 to +9 for the 3
-      flits of B with CRC_ERRORS +0. In ACTIVE
-      those flits arrive in discard state and
-      raise nothing. The datasheet gave no rule
-      for this count, and the drain keeps the
-      asker's flits flowing into the far RETRAIN
-      for about 33 clocks plus two sideband delays
-      longer than before
+2     Small build, seeds 1 to 3, the asker called   Low       None in the logic, because the flits are replayed   Top test review_retrain_replay_drain
+      A. A asks at r with a replay running and                and the count is diagnostic. Section 7.3.3 now      (seeds 1 to 3, counts reported as
+      keeps sending until B's RETRAIN message                 says that every ahead flit raises seq_error while   MEASURE lines)
+      returns. A burst of 16 of A's flits is                  i_retrain is high
+      corrupted around r, and 3 of B's flits soon
+      after. B counts the first bad flits in
+      ACTIVE (one bad-flit run at threshold 2),
+      enters RETRAIN on A's message and drops the
+      rest without crc_error, because its first-
+      good-flit flag and discard state are held at
+      0. Every good flit of A that follows until A
+      stops is then ahead and raises seq_error,
+      and SEQ_ERRORS at B rose by 7. A counted +8
+      to +9 for the 3 flits of B with CRC_ERRORS
+      +0. In ACTIVE those flits arrive in discard
+      state and raise nothing. The datasheet gave
+      no rule for this count, and the drain keeps
+      the asker's flits flowing into the far
+      RETRAIN for about 33 clocks plus two
+      sideband delays longer than before
 3     BUILD bits 31:24 now hold the release number  Low       The table row must read FF0FFFF1, which is a        Top test reg_reset (seeds 1 to 3), which
       (1.0 reads 0x10044040 in the large build and            change to the test input and not to the datasheet,  compares BUILD with the value of the
       0x10011021 in the small build), but the                 the header or the logic. The header regenerated     parameter table and release 1.0
