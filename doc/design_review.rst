@@ -4,9 +4,9 @@
 
 The architecture was reviewed before design work began, a second set of cases
 was raised against the plan later, and two sets of three later changes to the
-architecture were reviewed in the same way. Each row gives the failing case, its severity,
-the fix or the reason for none, and the test or run that covers it. Section 10
-lists what is still open.
+architecture were reviewed in the same way. Each row gives the failing case,
+its severity, the fix or the reason for none, and the test or run that covers
+it. Section 10 lists what is still open.
 
 9.1 Architecture review
 =======================
