@@ -97,7 +97,7 @@ class snz_tb_cov extends snz_tb_sink;
       bins egress  = {1};
     }
     cp_state: coverpoint port_state {
-      bins stop       = {0};
+      bins stopped    = {0};
       bins activate   = {1};
       bins run        = {2};
       bins deactivate = {3};
