@@ -288,11 +288,11 @@ No.   Failing case                                  Severity  Fix               
       the asker's flits flowing into the far
       RETRAIN for about 33 clocks plus two
       sideband delays longer than before
-3     BUILD bits 31:24 now hold the release number  Low       The table row must read FF0FFFF1, which is a        Top test reg_reset (seeds 1 to 3), which
-      (1.0 reads 0x10044040 in the large build and            change to the test input and not to the datasheet,  compares BUILD with the value of the
-      0x10011021 in the small build), but the                 the header or the logic. The header regenerated     parameter table and release 1.0
-      reset table of the register test, typed from            from the register table is identical to the one
-      section 6.2, still gives the BUILD field                committed
+3     BUILD bits 31:24 now hold the release number  Low       The table row now reads FF0FFFF1, a change to the   Top test reg_reset (seeds 1 to 3), which
+      (1.0 reads 0x10044040 in the large build and            test input and not to the datasheet, the header or  compares BUILD with the value of the
+      0x10011021 in the small build), but the                 the logic. The header regenerated from the          parameter table and release 1.0
+      reset table of the register test, typed from            register table is identical to the one committed
+      section 6.2, still gives the BUILD field
       mask as 000FFFF1. The mask of a read-only
       register is not used today, so no check
       fails, but a check of defined bits against

@@ -99,12 +99,13 @@ Testbench self-test                             tb_selftest checks the testbench
 Unit testbenches                                The unit testbenches were written by the designers of their units, with
                                                 expected values from their own models. Only the top-level testbench and
                                                 its reference model were written from the specification alone.
-Design review of later changes                  The registered take, the link health rule and the registered NAK-sent
-                                                flag were reviewed from the datasheet alone (section 9.3). Row 2 still
-                                                lacks its ingress unit test of a 14-slot take and a spilled group in the
-                                                clear clock. The deferred deficit update of the packer and the flit
-                                                drain of the retrain request step were made after that review and have
-                                                not been reviewed.
+Design review of later changes                  The registered take, the link health rule and the registered NAK-sent flag
+                                                were reviewed from the datasheet alone (section 9.3), and so were the
+                                                deferred deficit update of the packer, the flit drain of the retrain
+                                                request step and the BUILD release fields (section 9.5). Row 2 of section
+                                                9.3 still lacks its ingress unit test of a 14-slot take and a spilled
+                                                group in the clear clock. The review tests of section 9.5 were run in the
+                                                small build before CI, which runs them in both builds.
 Credit error counts                             Flits, returns and grants beyond the credits held are counted on the
                                                 control-error event (the parity_ctrl field) together with the
                                                 quarantines, as the interface specifies, so software cannot tell them
@@ -124,4 +125,9 @@ Seed reach                                      apb_regs, reg_meet, reg_port_cou
                                                 the same check with other data values at most. The PHY of direction A to
                                                 B at seed n + 1 draws the same random bit errors as direction B to A at
                                                 seed n, because both take the seed 2n + 3.
+Top-level fairness at far quanta                With one packet per group, one port carries at most about 1.25 to 1.45
+                                                slots per clock through its ingress at the top level of the small build,
+                                                so quanta of 16 and 48 give slot shares of 0.36 and 0.64 there, as a work-
+                                                conserving round robin must. Shares at quanta far apart under saturation
+                                                are checked by the packer unit test only (section 9.5).
 ==============================================  ==========================================================================
