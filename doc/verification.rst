@@ -1025,20 +1025,33 @@ failure and must still fail with a counterexample.
 
 The small build is synthesized whole by ``make synth-small``, into
 ``build/syn/snz_d2d_top_small``, and its netlist is simulated by ``make gate``,
-which is not part of CI. OpenROAD first writes a flat Verilog netlist from
-the synthesized database (``1_synth.odb``), and the top module is renamed
-``snz_d2d_top_netlist``. The ASAP7 cells are simulated with the platform's own
-models, the ``*RVT*.v`` files and ``empty.v`` in
-``platforms/asap7/verilog/stdcell`` of the OpenROAD flow, which are read where
-they lie. The SRAM macros use the models in ``syn/models``. Simulation has zero
-delay, so no timing is checked.
+which is not part of CI. Synthesis keeps the hierarchy of its larger modules
+and writes the netlist to ``1_2_yosys.v``, and the flow links this file flat
+into its database (``1_synth.odb``). ``make gate-netlist`` writes two forms
+of the same netlist into ``build/gate``:
+
+* ``netlist.v``, written flat by OpenROAD from the database, with the top
+  module renamed ``snz_d2d_top_netlist``. The reset check reads it.
+* ``modules``, one file per module of ``1_2_yosys.v``, with plain module
+  names and the same top. A module whose text equals that of another but for
+  its name (the two ingress queues, for example) is written once and
+  instantiated twice. The netlist test reads these files.
+
+OpenROAD then links the module files flat and writes them out again, and the
+step fails unless the result is identical to ``netlist.v``, byte for byte. The
+netlist test therefore simulates exactly the cells and connections of the
+database. The ASAP7 cells are simulated with the platform's own models, the
+``*RVT*.v`` files and ``empty.v`` in ``platforms/asap7/verilog/stdcell`` of the
+OpenROAD flow, which are read where they lie. The SRAM macros use the models
+in ``syn/models``. Simulation has zero delay, so no timing is checked.
 
 The targets are listed below.
 
 =====================  ==================================================================
 Target                 Action
 =====================  ==================================================================
-``make gate-netlist``  Write ``build/gate/netlist.v`` from the small build's database
+``make gate-netlist``  Write both forms of the small build's netlist and check that they
+                       are the same
 ``make gate-test``     One top-level test with both adapters as netlists, in Verilator
 ``make gate-reset``    Reset from unknown state, in Icarus Verilog 13
 ``make gate``          Both checks
@@ -1048,7 +1061,7 @@ Each step fails when a tool, the database, the netlist or a model is missing.
 The reset check also refuses Icarus versions before 13, which do not drive
 the delayed clock of the cell models' timing checks, so every flop stays X.
 ``GATE_TEST`` and ``GATE_SEED`` select the test of ``make gate-test`` (by
-default ``bringup`` with seed 1).
+default ``bringup`` with seed 1), and ``GATE_SYN_DIR`` the synthesis folder.
 
 12.9.1 Netlist test
 -------------------
@@ -1062,9 +1075,23 @@ the coverage collector reads through the hierarchy do not exist in the
 netlist, so the wrapper holds them at zero and refuses a run with ``+COVER``.
 The reference model, the scoreboard, the lane monitors and every other check
 run as in the RTL tests, and the test passes on the same line
-(``N passed, 0 failed``) as in ``make test``. The netlist is built once, as a
-Verilator hierarchical block shared by both adapters (``dv/gate/gate.vlt``),
-and every flop starts from a random value (``+verilator+rand+reset+2``).
+(``N passed, 0 failed``) as in ``make test``. Every flop starts from a random
+value (``+verilator+rand+reset+2``).
+
+Verilator cannot hold the whole netlist in one front-end run within the
+9 GB that each of its runs is allowed here, so the netlist is compiled in
+blocks. Every module of at least 10,000 cells (``GATE_BLOCK_CELLS``) is a
+block, and so is the top. A smaller module is compiled into the block above
+it. Each block is compiled on its own with ``--lib-create`` into a library and
+a Verilog wrapper, the blocks below it first, and the testbench is built with
+the top block's wrapper in place of the netlist. Both adapters share the
+libraries. This is the scheme of Verilator's ``--hierarchical`` option, but
+that option's first pass reads the whole design and ran out of memory at 9 GB
+on this netlist. A block is compiled again only when its sources, the cell
+models, the Verilator version or the options change, as shown by a hash kept
+with the library. Every Verilator run is limited to 9 GB of virtual memory
+(``GATE_MEMORY_KB``, in kB), and the C++ is compiled with ``-O0`` to keep the
+compile time down.
 
 12.9.2 Reset from unknown state
 -------------------------------

@@ -5,7 +5,7 @@
 
 GATE_DIR := $(BUILD)/gate
 
-export GATE_SYN_DIR := $(SYN_DIR)/snz_d2d_top_small
+export GATE_SYN_DIR ?= $(SYN_DIR)/snz_d2d_top_small
 
 .PHONY: gate gate-netlist gate-test gate-reset
 

@@ -13,9 +13,13 @@ seed=${GATE_SEED:-1}
 jobs=${JOBS:-2}
 limit=${GATE_TIMEOUT:-14400}
 opt=${GATE_OPT:--O0}
+memory=${GATE_MEMORY_KB:-9000000}
+block_cells=${GATE_BLOCK_CELLS:-10000}
 cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
-odb=$syn/results/asap7/snz_d2d_top/base/1_synth.odb
+results=$syn/results/asap7/snz_d2d_top/base
+odb=$results/1_synth.odb
 netlist=$out/netlist.v
+modules=$out/modules
 
 mkdir -p "$out"
 result=$out/result_$step.txt
@@ -50,8 +54,9 @@ case $step in
   # Flat netlist from the synthesized database, top renamed for the wrapper
   # ---------------------------------------------------------------------------
   netlist)
-    need openroad
+    need openroad python3 cmp
     [[ -s $odb ]] || fail "no synthesized small build $odb, run make synth-small"
+    [[ -s $results/1_2_yosys.v ]] || fail "no synthesis netlist $results/1_2_yosys.v"
     GATE_ODB=$odb GATE_NETLIST=$out/netlist_flow.v \
       openroad -no_init -no_splash -exit dv/gate/write_netlist.tcl >"$out/netlist.log" 2>&1 \
       || fail "netlist not written, see $out/netlist.log"
@@ -59,27 +64,95 @@ case $step in
     [[ $(grep -c '^module snz_d2d_top_netlist (' "$netlist") -eq 1 ]] \
       || fail "top module snz_d2d_top not found in $out/netlist_flow.v"
     rm -f "$out/netlist_flow.v"
-    echo "PASS gate netlist $(grep -c '_ASAP7_75t_R ' "$netlist") cells from $odb" | tee "$result"
+
+    # One file per module of the synthesis netlist the database was read from
+    rm -rf "$modules"
+    python3 dv/gate/split_netlist.py "$results/1_2_yosys.v" "$modules" \
+      --block-cells "$block_cells" --blocks "$out/blocks.txt" --table "$out/modules.txt" \
+      >"$out/split.log" 2>&1 || fail "netlist not split, see $out/split.log"
+
+    # The module files, linked flat, must give the database's netlist exactly
+    macros=$(for file in syn/models/*.sv; do basename "$file" .sv; done)
+    GATE_MODULES=$modules GATE_TOP=snz_d2d_top_netlist GATE_MACROS="$macros" \
+      GATE_NETLIST=$out/netlist_modules.v \
+      openroad -no_init -no_splash -exit dv/gate/flatten_netlist.tcl >"$out/flatten.log" 2>&1 \
+      || fail "module files not linked, see $out/flatten.log"
+    cmp -s "$out/netlist_modules.v" "$netlist" \
+      || fail "module files differ from the database, compare $out/netlist_modules.v with $netlist"
+    rm -f "$out/netlist_modules.v"
+
+    echo "PASS gate netlist $(grep -c '_ASAP7_75t_R ' "$netlist") cells and" \
+      "$(grep -c '^ fakeram7_' "$netlist") macros from $odb, $(tail -1 "$out/split.log")" \
+      | tee "$result"
     ;;
 
   # ---------------------------------------------------------------------------
   # One top-level test with both adapters as netlists, in Verilator
   # ---------------------------------------------------------------------------
-  # The bind assertions name RTL internals, so they are left out. The netlist
-  # is built once as a hierarchical block for both adapters, and compiled
-  # with -O0 because -O1 doubles the compile time of the cell code.
+  # Every module of the synthesis netlist above the block size, and the top,
+  # is compiled on its own into a library with a Verilog wrapper, so the front
+  # end never holds more than one block, and both adapters share the blocks.
+  # A block is compiled again only when its sources, the cell models or the
+  # tool options change. The bind assertions name RTL internals, so they are
+  # left out. The cell code is compiled with -O0 to keep the compile time down.
   test)
-    need verilator timeout
+    need verilator timeout sha1sum
     need_netlist
+    [[ -s $out/blocks.txt ]] || fail "no block list $out/blocks.txt, run make gate-netlist"
     dir=$out/test
+    blocks=$(realpath "$out")/blocks
     rm -rf "$dir"
-    mkdir -p "$dir"
+    mkdir -p "$dir" "$blocks"
     grep -v '^dv/formal/sva/' dv/tb/files.f >"$dir/files.f"
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --timescale 1ps/1ps --hierarchical -CFLAGS "$opt" -j "$jobs" -GSMALL=1 dv/gate/gate.vlt \
-      "$netlist" "${models[@]}" dv/gate/snz_d2d_top.sv -f "$dir/files.f" \
-      --top-module tb_top -LDFLAGS -lz -Mdir "$dir/obj" -o tb_top >"$dir/build.log" 2>&1 \
-      || fail "build failed, see $dir/build.log"
+    version=$(verilator --version)
+
+    # Blocks, each after the blocks it contains
+    block_options=(--cc --build -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
+      --x-assign unique --x-initial unique -CFLAGS "$opt" -j "$jobs")
+    libraries=()
+    while read -r block count files below; do
+      obj=$blocks/$block
+      sources=()
+      IFS=, read -ra names <<<"$files"
+      for name in "${names[@]}"; do
+        sources+=("$modules/$name")
+      done
+      if [[ $below != - ]]; then
+        IFS=, read -ra names <<<"$below"
+        for name in "${names[@]}"; do
+          sources+=("$blocks/$name/$name.sv")
+        done
+      fi
+      arguments=("${block_options[@]}" --lib-create "$block" --top-module "$block"
+        "${sources[@]}" "${models[@]}" -Mdir "$obj")
+      key=$({ echo "$version"; printf '%s\n' "${arguments[@]}"; cat "${sources[@]}" "${models[@]}"; } \
+        | sha1sum | cut -d' ' -f1)
+      if [[ -s $obj/lib$block.a && -s $obj/$block.sv && $(cat "$obj/key" 2>/dev/null) == "$key" ]]; then
+        echo "block $block cells=$count reused" | tee -a "$dir/blocks.txt"
+      else
+        rm -rf "$obj"
+        begin=$(date +%s)
+        (
+          ulimit -v "$memory"
+          verilator "${arguments[@]}"
+        ) >"$obj.log" 2>&1 || fail "block $block not built, see $obj.log"
+        echo "$key" >"$obj/key"
+        echo "block $block cells=$count build_s=$(($(date +%s) - begin))" | tee -a "$dir/blocks.txt"
+      fi
+      libraries+=(-LDFLAGS "$obj/lib$block.a")
+    done <"$out/blocks.txt"
+    top=$blocks/snz_d2d_top_netlist/snz_d2d_top_netlist.sv
+    [[ -s $top ]] || fail "no wrapper $top for the netlist top"
+
+    # Testbench with the netlist top as a library
+    (
+      ulimit -v "$memory"
+      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --timescale 1ps/1ps -CFLAGS "$opt" -j "$jobs" -GSMALL=1 \
+        "$top" dv/gate/snz_d2d_top.sv -f "$dir/files.f" --top-module tb_top \
+        -LDFLAGS -Wl,--start-group "${libraries[@]}" -LDFLAGS -Wl,--end-group \
+        -LDFLAGS -lz -Mdir "$dir/obj" -o tb_top
+    ) >"$dir/build.log" 2>&1 || fail "build failed, see $dir/build.log"
     built=$(date +%s)
     log=$dir/${test_name}_$seed.log
     timeout "$limit" "$dir/obj/tb_top" +TEST="$test_name" +SEED="$seed" \
