@@ -1042,8 +1042,10 @@ step fails unless the result is identical to ``netlist.v``, byte for byte. The
 netlist test therefore simulates exactly the cells and connections of the
 database. The ASAP7 cells are simulated with the platform's own models, the
 ``*RVT*.v`` files and ``empty.v`` in ``platforms/asap7/verilog/stdcell`` of the
-OpenROAD flow, which are read where they lie. The SRAM macros use the models
-in ``syn/models``. Simulation has zero delay, so no timing is checked.
+OpenROAD flow, which are read where they lie. Verilator takes the flip-flops
+from ``dv/gate/asap7_flops.v`` instead (section 12.9.1). The SRAM macros use
+the models in ``syn/models``. Simulation has zero delay, so no timing is
+checked.
 
 The targets are listed below.
 
@@ -1089,9 +1091,21 @@ libraries. This is the scheme of Verilator's ``--hierarchical`` option, but
 that option's first pass reads the whole design and ran out of memory at 9 GB
 on this netlist. A block is compiled again only when its sources, the cell
 models, the Verilator version or the options change, as shown by a hash kept
-with the library. Every Verilator run is limited to 9 GB of virtual memory
-(``GATE_MEMORY_KB``, in kB), and the C++ is compiled with ``-O0`` to keep the
-compile time down.
+with the library. Every Verilator run and C++ compile is limited to 9 GB of
+virtual memory (``GATE_MEMORY_KB``, in kB). Verilator runs apart from the C++
+compile of its block, so that its memory is freed first, and the C++ is
+compiled with ``-O0`` to keep the compile time down.
+
+The platform builds each flip-flop model from two UDPs behind the delayed
+signals of its timing checks. Verilator 5.052 updates such a flop at once on
+the clock edge, so a flop that feeds another flop passes its new value
+through in the same edge. Three of these flops in a chain followed their
+input together, where Icarus Verilog shifted it by one clock per flop.
+``dv/gate/asap7_flops.v`` therefore holds models of the ASAP7 D flip-flops
+with nonblocking updates and the functions of the liberty files, and the
+Verilator build reads it in place of the platform's sequential file. The test
+step fails if the netlist holds a sequential cell that this file does not
+model. The netlists of the small build use ``DFFHQx4_ASAP7_75t_R`` only.
 
 12.9.2 Reset from unknown state
 -------------------------------
@@ -1126,25 +1140,45 @@ reported but not checked.
 12.9.3 Results
 --------------
 
-The results of the last runs are listed below.
+The results of the last runs are listed below. The netlist and reset checks
+were run on the small build of the present RTL. The netlist test was run on
+the small build of an earlier RTL (commit ``ce78cec``) before the flip-flop
+models of section 12.9.1 were added.
 
 =====================  ==================================  ==================  ==========  ===========================================
 Target                 Build and check                     Tool                Run time    Result
 =====================  ==================================  ==================  ==========  ===========================================
-``make gate-netlist``  Small build, 867,482 cells and 28   OpenROAD            69 s        Netlist written
-                       macros
-``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   406 s       Passed: 8,704 output checks, none unknown,
+``make gate-netlist``  Small build, 877,334 cells and 28   OpenROAD            106 s       Written, and the module files link to the
+                       macros                                                              same netlist as the database
+``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   397 s       Passed: 8,704 output checks, none unknown,
                        512 clocks                                                          and no unknown bit on the unchecked outputs
-``make gate-test``     Small build, ``bringup``, seed 1    Verilator 5.052     Not run     Stopped in Verilator's front end at 6 GB,
-                                                                                           before any simulation
+``make gate-test``     Earlier small build, 867,482        Verilator 5.052     3,531 s     Failed: CXSACTIVEREQ fell in ACTIVATE at
+                       cells, ``bringup``, seed 1,                             build,      clock 816 on three of the four egress
+                       platform flip-flop models                               835 s run   ports. Stopped after 835 s
 =====================  ==================================  ==================  ==========  ===========================================
 
-Icarus took about 3 minutes and 8.4 GB to compile the netlist, and the
-simulation ran in 3.1 GB. A copy of the testbench with
-``o_irq`` forced to X was run once on the same netlist and failed in each of
-the 512 clocks. The netlist test could not be
-built in the memory of the machine used (23 GB, shared with other jobs), so
-the small-build netlist has passed no top-level test. The large-build netlist
+The reset check took 8.7 GB at its peak, in the Icarus compile. A copy of its
+testbench with ``o_irq`` forced to X was run once on the earlier netlist and
+failed in each of the 512 clocks.
+
+The netlist test built all 11 blocks of the earlier netlist and the
+testbench in 59 minutes at two jobs. The largest block, an ingress queue of
+146,211 cells, took 802 s. The largest Verilator run took 3.3 GB and the
+largest C++ compile 3.7 GB, and the build's processes together peaked at
+8.7 GB, when Verilator still ran beside its compile. Verilator's own
+``--hierarchical`` build of the same module files ran out of memory at the
+9 GB limit after about two minutes in its first pass. A rebuild of the top
+block with a probe in each egress reached clock 816 after about four minutes
+of simulation, so ``bringup`` (18,903 clocks in the RTL run) will need more
+than an hour.
+
+The probe showed CXSACTIVEREQ rising while the state register stayed in
+STOP, and falling one clock later, which the RTL cannot do. Two flops loaded
+from the same next state disagreed, as flops do when some of them pass their
+new value through in the same edge (section 12.9.1). The failure is therefore
+not counted as a finding on the netlist, and it stays open until the test is
+run with ``dv/gate/asap7_flops.v``. That run has not been made, so the
+small-build netlist has passed no top-level test. The large-build netlist
 has not been simulated.
 
 12.10 Not yet covered

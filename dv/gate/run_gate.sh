@@ -40,11 +40,16 @@ need_netlist() {
   [[ -s $netlist ]] || fail "no netlist $netlist, run make gate-netlist"
 }
 
-# Cell models where the platform keeps them, and the macro models
+# Cell models where the platform keeps them, and the macro models. Verilator
+# takes the flip-flops from dv/gate/asap7_flops.v in place of the platform's
+# sequential file.
 models=("$cells"/asap7sc7p5t_*RVT*.v "$cells"/empty.v syn/models/*.sv)
+verilator_models=()
 for file in "${models[@]}"; do
   [[ -s $file ]] || fail "model $file not found"
+  [[ $file == */asap7sc7p5t_SEQ_* ]] || verilator_models+=("$file")
 done
+verilator_models+=(dv/gate/asap7_flops.v)
 
 start=$(date +%s)
 
@@ -93,7 +98,8 @@ case $step in
   # is compiled on its own into a library with a Verilog wrapper, so the front
   # end never holds more than one block, and both adapters share the blocks.
   # A block is compiled again only when its sources, the cell models or the
-  # tool options change. The bind assertions name RTL internals, so they are
+  # tool options change. Verilator runs apart from the C++ compile, so that its
+  # memory is freed first. The bind assertions name RTL internals, so they are
   # left out. The cell code is compiled with -O0 to keep the compile time down.
   test)
     need verilator timeout sha1sum
@@ -106,8 +112,18 @@ case $step in
     grep -v '^dv/formal/sva/' dv/tb/files.f >"$dir/files.f"
     version=$(verilator --version)
 
+    # Every sequential cell of the netlist needs a flip-flop model
+    sequential=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$cells"/asap7sc7p5t_SEQ_RVT*.v)
+    modelled=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' dv/gate/asap7_flops.v)
+    used=$(sed -n 's/^ *\([A-Za-z0-9]*_ASAP7_75t_R\) .*/\1/p' "$modules"/*.v | sort -u)
+    for cell in $used; do
+      if grep -qx "$cell" <<<"$sequential" && ! grep -qx "$cell" <<<"$modelled"; then
+        fail "no flip-flop model for $cell in dv/gate/asap7_flops.v"
+      fi
+    done
+
     # Blocks, each after the blocks it contains
-    block_options=(--cc --build -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
+    block_options=(--cc -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
       --x-assign unique --x-initial unique -CFLAGS "$opt" -j "$jobs")
     libraries=()
     while read -r block count files below; do
@@ -124,8 +140,8 @@ case $step in
         done
       fi
       arguments=("${block_options[@]}" --lib-create "$block" --top-module "$block"
-        "${sources[@]}" "${models[@]}" -Mdir "$obj")
-      key=$({ echo "$version"; printf '%s\n' "${arguments[@]}"; cat "${sources[@]}" "${models[@]}"; } \
+        "${sources[@]}" "${verilator_models[@]}" -Mdir "$obj")
+      key=$({ echo "$version"; printf '%s\n' "${arguments[@]}"; cat "${sources[@]}" "${verilator_models[@]}"; } \
         | sha1sum | cut -d' ' -f1)
       if [[ -s $obj/lib$block.a && -s $obj/$block.sv && $(cat "$obj/key" 2>/dev/null) == "$key" ]]; then
         echo "block $block cells=$count reused" | tee -a "$dir/blocks.txt"
@@ -134,7 +150,8 @@ case $step in
         begin=$(date +%s)
         (
           ulimit -v "$memory"
-          verilator "${arguments[@]}"
+          verilator "${arguments[@]}" \
+            && make -C "$obj" -f "V$block.mk" -j "$jobs" "lib$block.a"
         ) >"$obj.log" 2>&1 || fail "block $block not built, see $obj.log"
         echo "$key" >"$obj/key"
         echo "block $block cells=$count build_s=$(($(date +%s) - begin))" | tee -a "$dir/blocks.txt"
