@@ -259,9 +259,9 @@ Module               Build  Target                                      Worst   
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9    5,532    1,208     857.6       0     52
 ``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0    2,798      616     436.3       0     93
                             with the small parameters
-``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,           -24.3       -99.8  206,254   13,002   25643.4       0      -
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0  204,166   13,002   25438.1       0      -
                             timed by a short script (see below)
-``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,          145.1         0.0  111,841    8,331   13899.2       0      -
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0  110,725    8,453   14157.8       0      -
                             ``UNIT_PARAMS="NUM_PORTS 2
                             QUEUE_SLOTS 80"``, timed by the short
                             script
@@ -275,8 +275,8 @@ Module               Build  Target                                      Worst   
 ``snz_link_rx``      Large  ``make synth-unit UNIT=snz_link_rx``           147.9         0.0   43,400    8,531    7295.2       0    387
 ``snz_link_rx``      Small  ``make synth-unit UNIT=snz_link_rx``           148.3         0.0   43,723    8,549    7317.9       0    686
                             ``UNIT_PARAMS="RETRY_DEPTH 32"``
-``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``             -226.7    -57079.4  249,029   40,667   35123.9       0   5024
-``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0   78,213   15,215   11418.0       0   1152
+``snz_lane``         Large  ``make synth-unit UNIT=snz_lane``              128.0         0.0  247,833   40,736   35108.7       0   3118
+``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0   78,684   15,233   11469.5       0    519
                             ``UNIT_PARAMS="DATA_LANES 16
                             SPARE_LANES 1 BEATS 4"``
 ``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          120.5         0.0   13,584    2,088    1868.7       0    191
@@ -306,16 +306,30 @@ Register to register it has 251.6 ps, from the head end register to the
 address of a bank macro. Its 72 macros are ``fakeram7_64x256``, 18 per stream
 in two banks.
 
-The lane unit meets the clock in the small build and fails it in the large
-build by 226.7 ps on 272 endpoints. Every failing path runs from the marker
-flags of the lanes through the reduction that decides the deskew capture
-(about 555 ps) to the enable of the delay registers of all 68 lanes. The
-capture is one net of fanout 275, driven by a single inverter, because the
-hierarchical run maps the lane receiver and each lane's aligner separately
-and leaves no buffer tree across their boundary, so that net alone takes
-1.2 ns. In the small build the same net has a fanout of 68 and the unit meets
-the clock with 128.0 ps. Registering the capture decision per lane, or
-buffering the net as placement does, is discussed in section 11.8.
+The lane unit meets the clock in both builds with 128.0 ps, on the
+registered PRBS fail outputs (``o_rx_prbs_fail``) against the 250 ps unit
+budget. The receiver decides the deskew capture from the registered flags of
+the lanes, and every aligner registers the decision (``load_r``) before it
+loads its delay registers a clock later, which delays neither the data nor
+``o_rx_aligned`` (section 7.6.4). The decision arrives after the
+68-lane reduction at 543.2 ps and reaches the 68 aligner registers through
+one inverter in 233.5 ps, with 779.0 ps of slack. The hierarchical run maps
+the receiver and each aligner separately and puts no buffer tree on the nets
+between them, and the slowest of these nets is the shared lock check (fan-out
+135). Register to register the unit has 365.6 ps, from the deskew state
+through that net to the lock register of an aligner, and input to register
+332.3 ps, from ``i_rx_mode`` on the same path. Timing took 29 of the
+52 minutes of the run, and the short script described for the packer below
+gave the same figures on the same netlist.
+
+Two earlier forms of the lane unit failed in the large build. With the
+capture decision driving the delay registers of all 68 lanes directly, one
+net of fan-out 275 took 1.2 ns and the unit failed by 226.7 ps (total
+-57,079.4 ps, 272 endpoints, 249,029 cells, 5024 s). Computing the capture a
+clock ahead from the next-state flags of every lane, with a capture register
+per aligner, removed that net but failed by 319.7 ps (total -21,773.1 ps, 69
+endpoints, 248,602 cells), because the lane input words and the fail map then
+passed through the lock logic and the 68-lane reduction in one clock.
 
 The link manager meets every unit budget with its outputs registered. Its
 worst path runs from the link enable register to the configuration output
@@ -348,33 +362,27 @@ the run selection to ``o_str_pop`` (budget 750 ps). The worst register output
 has 141.4 ps of slack against the 250 ps unit budget, and register to register
 the egress has 940.4 ps.
 
-The packer fails the clock by 24.3 ps on 6 endpoints. Its flow timing run
-(``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by a
-short OpenROAD script on the netlist of the same run. The script reads the
+The packer meets the clock in the large build with 55.5 ps. Its flow timing
+run (``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by
+a short OpenROAD script on the netlist of the same run. The script reads the
 ASAP7 slow-corner (RVT, SS) libraries, the synthesized database and its
 constraints, leaves out paths from ``i_rst_n`` as the flow does, and calls
-``report_wns``, ``report_tns`` and ``report_checks``. The cell, flip-flop and
-area counts come from the same script, counted as the flow counts them. The
-large run took about 18 minutes of synthesis and 3 minutes of timing, and no
-run time is given in the table. The small-build packer row was timed by the
-same script on the RTL before the last packer change. The worst endpoints of
-the large build are listed below. Each is a bit of the registered take
-(``take_r``, which drives ``o_q_take``).
+``report_tns`` and ``report_checks``. The worst slack is taken from
+``report_checks``, because ``report_wns`` gives 0 when the slack is positive.
+The cell, flip-flop and area counts come from the same script, counted as the
+flow counts them. The large run took about 16 minutes of synthesis and 8
+minutes of timing and the small run about 9 and 2 minutes, and no run time is
+given in the table.
 
-==============================  ========  ==========================================================
-Endpoint                        Slack     Start point
-                                (ps)
-==============================  ========  ==========================================================
-``take_r[12]``                  -24.3     ``i_q_avail[10]``, a queue view input at its 250 ps budget
-``take_r[15]``                  -23.8     ``i_q_avail[10]``
-``take_r[13]``                  -23.6     ``i_q_avail[10]``
-``take_r[14]``                  -22.1     ``i_q_avail[10]``
-``take_r[6]``                    -3.0     ``i_q_grp_valid[44]``
-``take_r[7]``                    -3.0     ``i_q_grp_valid[44]``
-==============================  ========  ==========================================================
-
-The worst path that starts at a register has +90.1 ps, and the worst path
-into the selection stage +69.9 ps.
+The worst paths of the large build start at the queue view inputs
+(``i_q_avail``), which arrive 250 ps after the edge, and pass the run limit
+and the position network. They end in the turn state (``ahead_r``, 55.5 ps),
+in the binary take register ``take_r`` that drives ``o_q_take`` (57.2 ps) and
+in the take registers of the credit and the deficit (64.7 ps). The worst path
+into the selection stage has 70.9 ps, and every path that starts at a register
+has at least 145.1 ps. In the small build the worst path is the valid output
+``o_pay_valid``, which leaves from a register with 141.9 ps against its 250 ps
+budget, and every path into a register has more than that.
 
 11.6 Full large build
 =====================
@@ -448,9 +456,7 @@ the lane unit and was stopped after 17 minutes on the packer, where
 11.8 Failing paths and not run
 ==============================
 
-The packer fails only on the paths from its queue view inputs, which
-arrive 250 ps after the edge, through the run selection to the binary take
-register ``take_r`` (-24.3 ps). Three restructurings brought it there. The
+The packer no longer fails, after four restructurings of its selection. The
 first run of the registered take failed by 256.7 ps from the current port,
 which fanned out through a buffer chain of about 350 ps to the fresh flags of
 every deficit and to the round-robin order of the position network, and the
@@ -460,19 +466,16 @@ fresh turn and the forfeit of a clock in small registers (-102.5 ps). Then
 the slot count and run lengths of the selection stage were registered as the
 one-hot and thermometer codes that the network forms and converted in the
 crossbar stage, and the deficit's select flags and last take were split over
-copies of their registers (-24.3 ps). The take itself must stay binary,
-because the ingress reads it as a count. It can be formed as a late choice
-between the stop count and 14 minus the position, which are ready earlier,
-and the same can be done for the group flag. That step has not been made.
+copies of their registers (-24.3 ps, on six bits of the binary take
+register ``take_r`` from the queue view inputs). Last, the binary take and the
+next group flag were formed both for a port that fills the flit and for one
+that stops at its limit, from the stop count and 14 minus the position, and
+the end-of-flit flag, which the network forms last, now chooses between them.
+The conversion of the one-hot take to binary now runs beside the position
+network instead of after it, and the large build meets the clock with 55.5 ps
+(section 11.5).
 
-The lane unit of the large build fails on its deskew capture net (section
-11.5). A second form, not kept, computed the capture a clock ahead from the
-next-state flags of every lane and gave each aligner its own capture
-register. It removed the slow net but failed by 319.7 ps (total
--21,773.1 ps, 69 endpoints, 248,602 cells), because the lane input words and
-the fail map then pass through the lock logic and the 68-lane reduction in
-one clock. Capturing a clock later from registered flags and loading the
-skew less one has not been built. The egress of the large build misses its listed exception by
+The egress of the large build misses its listed exception by
 6.9 ps in one of its two runs.
 
 The items below were not run, and no figure in this section stands for them.
@@ -579,36 +582,93 @@ timing is unchanged. The top level keeps delays measured from its clock pins.
 11.9.3 Layout plan
 ------------------
 
-A unit of up to 40,000 cells is laid out whole. A larger unit is laid out at
-a size reduced by its parameters (fewer lanes, ports or slots), and the
-small build's parameters are used where they bring it under 40,000 cells.
-The plan below lists each unit with the cell count of ``make synth-unit`` at
-its default parameters and the size at which it is laid out. Only the rows
-with a layout size are in ``syn/pnr_plan.txt``.
+A unit of up to 40,000 cells is laid out whole. A larger unit is laid out at a
+size reduced by its own top parameters (fewer lanes, ports or slots), never by
+a change of RTL. The reduced size keeps every pipeline stage and every kind of
+logic of the unit, at least two ports where the unit arbitrates between ports,
+at least one spare lane and the SRAM macros where the unit has them, and it
+must be a size that the parameter rules and assertions of the unit allow. It is
+chosen between about 15,000 and 38,000 cells, to stay clear of the limit and
+because routing time and memory grow with the cell count. Each layout is one
+row of ``syn/pnr_plan.txt`` with the module, the tag of its folder and its
+parameters.
 
-=====================  ===========  ================  ==============================================
-Unit                   Cells        Layout size       Reason
-=====================  ===========  ================  ==============================================
-``snz_cxs_egress``     5,534        Large, whole      Under 40,000 cells
-``snz_link_mgr``       13,562       Large, whole      Under 40,000 cells
-``snz_link_rx``        43,400       Large, whole      The only parameter is the retry depth, which
-                                                      sets a sequence constant and, as read in the
-                                                      RTL, does not change the flit datapath, so no
-                                                      parameter reduces the unit
-``snz_link_tx``        50,020 and   Large, whole      The retry depth sets only the depth of the
-                       8 macros                       retry buffer macros, and the small build has
-                                                      50,048 cells. The flit datapath is fixed at
-                                                      256 bytes and no parameter reduces it
-``snz_cxs_ingress``    183,778      Not planned       The small build has 155,149 cells, so no size
-                                                      under 40,000 cells has been measured
-``snz_packer``         211,171      Not planned       The small build has 111,841 cells, so no size
-                                                      under 40,000 cells has been measured
-``snz_unpacker``       646,178 and  Not planned       The small build has 272,052 cells and 20
-                       72 macros                      macros, so no size under 40,000 cells has
-                                                      been measured
-``snz_lane``           249,029      Not planned       The small build has 78,213 cells, so no size
-                                                      under 40,000 cells has been measured
-=====================  ===========  ================  ==============================================
+The egress (5,534 cells) and the link manager (13,584 cells) are under the
+limit and are laid out whole. The two link layers are laid out whole above it
+(43,400 and 50,020 cells), because most of each is the 2048-bit flit datapath,
+which no parameter reduces. Their only parameter, the retry depth, sets a
+sequence constant in the receive layer and the depth of the 8 retry buffer
+macros in the transmit layer, whose small build has 50,048 cells.
+
+The table below gives the layout size of every unit. The cell counts of the
+lane unit, the ingress and the packer are from the synthesis step of the flow
+alone (below), and the others are those of ``make synth-unit`` in section 11.5.
+The ingress count is the same in both. The packer count is of the present RTL,
+where section 11.5 has 111,841 cells from the RTL before its last change.
+
+=====================  ===========  ==============================  ===========  ==============================================
+Unit                   Size         Parameters                      Cells        Reason
+=====================  ===========  ==============================  ===========  ==============================================
+``snz_cxs_egress``     Whole        Defaults (large)                5,534        Under 40,000 cells
+``snz_link_mgr``       Whole        Defaults (large)                13,584       Under 40,000 cells
+``snz_link_rx``        Whole        Defaults (large)                43,400       No parameter reduces the flit datapath
+``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
+                                                                    8 macros
+``snz_lane``           Reduced      ``DATA_LANES 2 SPARE_LANES 1    33,825       Fewer data lanes, each carrying more beats of
+                                    BEATS 32``                                   the flit. Every lane keeps its aligner, deskew
+                                                                                 FIFO and PRBS checker, and the shift-repair
+                                                                                 maps, the deskew control and both beat
+                                                                                 gearboxes remain
+``snz_cxs_ingress``    Not planned  Smallest: ``CXS_DATA_W 256      155,149      The queue of at least 80 slots and its 28-slot
+                                    CXS_CNTL_W 14 QUEUE_SLOTS 80``               view hold about 15,000 flip-flops at any size
+``snz_packer``         Not planned  Smallest: ``NUM_PORTS 2         112,627      The crossbar and the run selection are sized
+                                    QUEUE_SLOTS 80``                             by the 14 payload slots and the 28-slot queue
+                                                                                 views, which no parameter changes
+``snz_unpacker``       Not planned  Smallest: ``NUM_PORTS 2         272,052 and  Each stream keeps its 64-slot tail, head and
+                                    POOL_SLOTS 512 CXS_SLOTS 2``    20 macros    window in flops, about 14,000 flip-flops
+=====================  ===========  ==============================  ===========  ==============================================
+
+The lane unit carries a 2048-bit flit in ``BEATS`` beats over ``DATA_LANES``
+lanes of 32 bits, so their product must be 64. ``BEATS`` must also be a power
+of two no larger than the 32-clock marker period, because the beat is counted
+in the low bits of the marker phase. With one spare lane, 4 data lanes over 16
+beats gave 39,168 cells and 2 data lanes over 32 beats 33,825, and the smaller
+is planned. The transmit side, which holds the flit and its remaining beats in
+registers, has 17,674 of the 33,825 cells (17,158 with 4 lanes), and each
+lane's aligner has about 2,760, so fewer lanes shrink only the part built per
+lane. At this size the deskew capture is decided from 3 lanes instead of 68,
+so the layout cannot show the fanout of the capture net that fails the large
+build (section 11.5). The unit testbench (``dv/unit/lane``), run from a copy in
+which these three parameters replace those of the build, passed seeds 1 to 3.
+
+Before placement the reduced lane netlist meets 600 MHz at the slow corner with
+128.0 ps, at the registered PRBS fail outputs against the 250 ps unit budget as
+in the small build, and with 745.8 ps from register to register. It was timed
+on the synthesized database by a short OpenROAD script like the one of
+section 11.5, which calls ``report_worst_slack`` and ``report_tns``.
+
+The cell count of a reduced size is the ``cells`` line of the top module's
+total, counted with its submodules, in
+``reports/asap7/<module>/base/synth_stat.txt`` after the synthesis step of the
+flow has run with the settings of ``syn/pnr.sh``. It equals the instance count of the synthesized database that
+``make synth-unit`` reports. The step is run from the repository root as below.
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     DESIGN_NAME=snz_lane WORK_HOME=$PWD/build/<folder> SYNTH_HIERARCHICAL=1 \
+     VERILOG_TOP_PARAMS="DATA_LANES 2 SPARE_LANES 1 BEATS 32" synth
+
+The ingress, the packer and the unpacker have no size under 40,000 cells, and
+the smallest size that each allows is its small build. The ingress queue must
+be a multiple of 16 slots that covers the group scan of 76 slots, so 80 slots
+is its smallest, and 256 bits is the narrowest CXSDATA width of the CXS
+protocol. The packer's position network is built for 2 or 4 ports, and its
+``QUEUE_SLOTS`` sets only the width of the queue counts. The unpacker has one
+stream per port, its ``POOL_SLOTS`` sets only the depth of the bank macros, and
+``CXS_SLOTS`` follows the CXS width. These units are not laid out, because a
+size under the limit needs a parameter that reduces their flop queues and
+buffers, which the RTL does not have.
 
 11.9.4 Results
 --------------
@@ -651,10 +711,10 @@ Unit                   State
 =====================  ===============================================================
 ``snz_link_rx``        In the plan, not run
 ``snz_link_tx``        In the plan, not run
+``snz_lane``           In the plan at its reduced size, not run
 ``snz_cxs_ingress``,   Not in the plan (section 11.9.3)
 ``snz_packer``,
-``snz_unpacker``,
-``snz_lane``
+``snz_unpacker``
 =====================  ===============================================================
 
 ``make pnr`` without ``UNIT`` has not been run through the whole plan. The
