@@ -1141,9 +1141,10 @@ reported but not checked.
 --------------
 
 The results of the last runs are listed below. The netlist and reset checks
-were run on the small build of the present RTL. The netlist test was run on
-the small build of an earlier RTL (commit ``ce78cec``) before the flip-flop
-models of section 12.9.1 were added.
+were run on the small build of the RTL of commit ``5104c2d``, which is older
+than the present lane aligner and packer. The netlist test was run on the
+small build of commit ``ce78cec``, before the flip-flop models of section
+12.9.1 were added.
 
 =====================  ==================================  ==================  ==========  ===========================================
 Target                 Build and check                     Tool                Run time    Result
@@ -1157,7 +1158,7 @@ Target                 Build and check                     Tool                R
                        platform flip-flop models                               835 s run   ports. Stopped after 835 s
 =====================  ==================================  ==================  ==========  ===========================================
 
-The reset check took 8.7 GB at its peak, in the Icarus compile. A copy of its
+The reset check peaked at 8.7 GB. A copy of its
 testbench with ``o_irq`` forced to X was run once on the earlier netlist and
 failed in each of the 512 clocks.
 
@@ -1166,7 +1167,7 @@ testbench in 59 minutes at two jobs. The largest block, an ingress queue of
 146,211 cells, took 802 s. The largest Verilator run took 3.3 GB and the
 largest C++ compile 3.7 GB, and the build's processes together peaked at
 8.7 GB, when Verilator still ran beside its compile. Verilator's own
-``--hierarchical`` build of the same module files ran out of memory at the
+``--hierarchical`` build of the same netlist ran out of memory at the
 9 GB limit after about two minutes in its first pass. A rebuild of the top
 block with a probe in each egress reached clock 816 after about four minutes
 of simulation, so ``bringup`` (18,903 clocks in the RTL run) will need more
