@@ -1176,11 +1176,16 @@ than an hour.
 The probe showed CXSACTIVEREQ rising while the state register stayed in
 STOP, and falling one clock later, which the RTL cannot do. Two flops loaded
 from the same next state disagreed, as flops do when some of them pass their
-new value through in the same edge (section 12.9.1). The failure is therefore
-not counted as a finding on the netlist, and it stays open until the test is
-run with ``dv/gate/asap7_flops.v``. That run has not been made, so the
-small-build netlist has passed no top-level test. The large-build netlist
-has not been simulated.
+new value through in the same edge (section 12.9.1). The top block and the
+ingress queue block were then rebuilt by hand with ``dv/gate/asap7_flops.v``,
+the other blocks left as they were. In that build each egress entered
+ACTIVATE with its request, no check failed at clock 816, and the link came
+up after 823 clocks, as in the RTL run. The ingress queue block took 8
+minutes to build at one compile job with these models, against 13 minutes
+at two jobs with the platform's. The run was stopped after 25 minutes of
+simulation, with no check failed by then. ``make gate-test`` has not been run with ``dv/gate/asap7_flops.v``, so
+the small-build netlist has passed no top-level test. The large-build
+netlist has not been simulated.
 
 12.10 Not yet covered
 =====================
