@@ -1034,8 +1034,8 @@ of the same netlist into ``build/gate``:
   module renamed ``snz_d2d_top_netlist``. The reset check reads it.
 * ``modules``, one file per module of ``1_2_yosys.v``, with plain module
   names and the same top. A module whose text equals that of another but for
-  its name (the two ingress queues, for example) is written once and
-  instantiated twice. The netlist test reads these files.
+  its name (most of the lane aligners, for example) is written once and
+  instantiated in each place. The netlist test reads these files.
 
 OpenROAD then links the module files flat and writes them out again, and the
 step fails unless the result is identical to ``netlist.v``, byte for byte. The

@@ -104,8 +104,8 @@ def main():
             sys.exit(f"split_netlist: module {name} instantiated {uses[name]} times, expected {expected}")
 
     # Rename, children first. A module whose text then equals that of an
-    # earlier one, but for its name, is replaced by it, so that the two
-    # ingress queues, for example, are compiled once.
+    # earlier one, but for its name, is replaced by it, so that identical
+    # lane aligners, for example, are compiled once.
     same = {}
     texts = {}
     done = set()
