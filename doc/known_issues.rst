@@ -28,18 +28,28 @@ Full-size synthesis                             make synth has no result for the
                                                 large-build result is of the RTL before the registered take: -756.5 ps,
                                                 total -4,859,842.0 ps, 1,784,728 cells and 80 macros, 362,148 um2, every
                                                 worst path in the take loop that the present RTL breaks (section 11.6).
-                                                The full small build (make synth-small) meets the clock (+63.2 ps).
+                                                The full small build (make synth-small) meets the clock with +241.4 ps on
+                                                the RTL before the last packer, lane and register changes. A run of the
+                                                present RTL was stopped to free memory for the layouts.
 make pnr and hold                               make pnr has laid out snz_cxs_egress and snz_link_mgr (the latter on the
                                                 RTL before its transmit retrain output), and both meet every sign-off
                                                 check at both corners. snz_link_rx and snz_link_tx (planned whole) were
                                                 not run, and
                                                 snz_cxs_ingress, snz_packer, snz_unpacker and snz_lane have no layout
                                                 size under 40,000 cells and are not in the plan (section 11.9).
-Gate-level netlist test                         make gate-test has not run to its end. The small-build netlist has 867,482
-                                                cells, and Verilator's front end passed 6 GB on it within two minutes. It
-                                                was stopped there because the 23 GB machine, shared with other jobs, was
-                                                running out of memory. The reset check from X (make gate-reset) passed on
-                                                the same netlist. The large-build netlist has not been simulated.
+Gate-level netlist test                         make gate-test has not passed. It builds the small-build netlist in
+                                                separately compiled blocks, each process under 9 GB (59 minutes for the
+                                                netlist of an earlier small-build synthesis). Its one run
+                                                failed at clock 816 (CXSACTIVEREQ fell in ACTIVATE on three egress ports),
+                                                because the platform's flip-flop models pass a new value through in the
+                                                same clock edge under Verilator. The test now uses dv/gate/asap7_flops.v
+                                                and has not been run with it. A rebuild of two blocks by hand with these
+                                                models brought the link up after 823 clocks, as in the RTL run, and no
+                                                check failed in 25 minutes of simulation before it was stopped. bringup
+                                                needs more than an hour of simulation at about 4 clocks per second. The
+                                                reset check from X (make gate-reset) passed on the netlist of the RTL
+                                                before the last packer, lane and register changes. The large-build netlist
+                                                has not been simulated.
 Formal depth                                    The packer proof is bounded to 6 clocks, the unpacker order proof to 9 and
                                                 the unpacker tail proof to 13 (make formal). The other five proofs are
                                                 unbounded. The packer proof uses a model of the ingress queue views,

@@ -237,11 +237,11 @@ run times are not comparable between rows.
 
 The table lists the runs of the present RTL of each unit. Two rows are of
 older RTL: the full small build (``make synth-small``) was made before the
-latest changes to the packer, the link layers and the link manager, and the
-small link manager run before its transmit retrain output was added. The
+latest changes to the packer, the lane aligners and the BUILD register, and
+the small link manager run before its transmit retrain output was added. The
 small build's parameters were given with ``UNIT_PARAMS``, for example
-``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The first large egress run was made before the target became
-hierarchical. Runs of the same RTL can differ by a few tens of picoseconds,
+``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The first
+large egress run was made before the target became hierarchical. Runs of the same RTL can differ by a few tens of picoseconds,
 because ABC is given the clock period but not the port budgets, so a path
 near its budget can land on either side of it (the egress rows show this).
 
@@ -283,14 +283,15 @@ Module               Build  Target                                      Worst   
 ``snz_link_mgr``     Small  ``make synth-unit UNIT=snz_link_mgr``          122.9         0.0     9,101    1,556    1294.0       0    248
                             ``UNIT_PARAMS="NUM_PORTS 2 PHYS_LANES
                             17 SPARE_LANES 1 POOL_SLOTS 512 SMALL 1"``
-``snz_d2d_top``      Small  ``make synth-small``                            63.2         0.0   867,482  103,365  158028.9      28   5522
+``snz_d2d_top``      Small  ``make synth-small``                           241.4         0.0   877,334  103,600  158534.3      28   5088
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
 
 The full small build meets 600 MHz with the chip boundary budgets, and its
-unit boundaries are timed as internal paths. Its worst path (63.2 ps) runs
-from the packer's in-flight take register ``flight_r`` through the window
-select and the run selection to a deficit register, and its worst input and
-output paths have 379.7 ps and 1066.6 ps. The 28 macros are
+unit boundaries are timed as internal paths. Its worst path (241.4 ps) runs
+from the accepted flit output of the receive link layer to the input write
+register of a stream buffer of the unpacker, and its worst input and output
+paths have 379.7 ps and 1066.6 ps. An earlier run, before the registered
+take of the packer was restructured, gave 63.2 ps with 867,482 cells. The 28 macros are
 ``fakeram7_64x256``: the retry buffer and the two stream buffers of the
 unpacker.
 
