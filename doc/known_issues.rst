@@ -10,7 +10,25 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-No test is known to fail. ``dv/tests/known_failures.txt`` is empty.
+The failing tests are listed below. They run in ``make test`` and are
+reported as known failures from ``dv/tests/known_failures.txt``.
+
+==============================================  ==========================================================================
+Item                                            Reason
+==============================================  ==========================================================================
+review_quantum_shares, large build, seeds 2     The assertion snz_deficit_in_range_a of the packer fails on the deficit of
+and 3                                           port 0 while the test writes random quanta of 1 to 255 to the QUANTUM
+                                                register at random clocks under saturated traffic. The deficit leaves the
+                                                range of plus or minus 256 that section 9.5 derives (-31 to 255), so some
+                                                turn adds a quantum to a deficit that is still positive. The cause has not
+                                                been found. The deficit sets only how many slots a port may take in its
+                                                turn, within its queue and its credits, so the order of ports and not the
+                                                packet data depends on it. The run stops at the assertion, so no run has
+                                                shown what follows, and whether the deficit can grow until its 11-bit
+                                                register wraps has not been analyzed. Seed 1 passes, and the test passes
+                                                in the small build with seeds 1 to 3. Found by CI after the fourth review,
+                                                which ran the test in the small build only.
+==============================================  ==========================================================================
 
 10.2 Targets and sign-off
 =========================
@@ -33,10 +51,15 @@ Full-size synthesis                             make synth has no result for the
                                                 present RTL was stopped to free memory for the layouts.
 make pnr and hold                               make pnr has laid out snz_cxs_egress and snz_link_mgr (the latter on the
                                                 RTL before its transmit retrain output), and both meet every sign-off
-                                                check at both corners. snz_link_rx and snz_link_tx (planned whole) were
-                                                not run, and
-                                                snz_cxs_ingress, snz_packer, snz_unpacker and snz_lane have no layout
-                                                size under 40,000 cells and are not in the plan (section 11.9).
+                                                check at both corners. snz_link_rx (whole, 43,400 cells) reached detailed
+                                                routing with 9,017 violations after the first pass, and its repair passes
+                                                had not finished when this tree was tested. snz_lane at its reduced size
+                                                (DATA_LANES 2 SPARE_LANES 1 BEATS 32) waits for that router, because two
+                                                routers do not fit in memory together. A run of snz_link_tx was stopped
+                                                during placement to free memory. snz_cxs_ingress, snz_packer and
+                                                snz_unpacker have no size under 40,000 cells that their parameters allow
+                                                (small builds 155,149, 112,627 and 272,052 cells) and are not in the plan
+                                                (section 11.9). No layout has had a second attempt.
 Gate-level netlist test                         make gate-test has not passed. It builds the small-build netlist in
                                                 separately compiled blocks, each process under 9 GB (59 minutes for the
                                                 netlist of an earlier small-build synthesis). Its one run

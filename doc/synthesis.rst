@@ -705,14 +705,18 @@ left 3,657 violations after its first pass and none after its last. The first
 attempt, with ``NUM_CORES=2`` on a more heavily loaded machine, was stopped
 after 74 minutes in the second pass of detailed routing.
 
-The units below have not been laid out.
+The units below have not been laid out to the end.
 
 =====================  ===============================================================
 Unit                   State
 =====================  ===============================================================
-``snz_link_rx``        In the plan, not run
-``snz_link_tx``        In the plan, not run
-``snz_lane``           In the plan at its reduced size, not run
+``snz_link_rx``        Run with ``NUM_CORES=5``. Detailed routing left 9,017 violations
+                       after its first pass (43 minutes), and its repair passes had not
+                       finished when this section was written
+``snz_link_tx``        A run was stopped during placement to free memory
+``snz_lane``           Run at its reduced size with ``NUM_CORES=3``, held before detailed
+                       routing until the router of the receive link layer is done,
+                       because the two routers do not fit in 23 GB together
 ``snz_cxs_ingress``,   Not in the plan (section 11.9.3)
 ``snz_packer``,
 ``snz_unpacker``
