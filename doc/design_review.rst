@@ -251,7 +251,10 @@ were worked through clock by clock and showed no fault:
   the header, which the generator reproduces byte for byte
 
 The tests named here were run in the small build with seeds 1 to 3, and the
-large build was not run. The faults found are listed below.
+large build was not run. CI later ran them in the large build, where
+review_quantum_shares failed with seeds 2 and 3 on snz_deficit_in_range_a
+while random quanta were written (section 10.1). The range case above
+therefore does not hold there, and its cause is open. The faults found are listed below.
 
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run

@@ -138,7 +138,8 @@ Design review of later changes                  The registered take, the link he
                                                 request step and the BUILD release fields (section 9.5). Row 2 of section
                                                 9.3 still lacks its ingress unit test of a 14-slot take and a spilled
                                                 group in the clear clock. The review tests of section 9.5 were run in the
-                                                small build before CI, which runs them in both builds.
+                                                small build before CI, and CI found the deficit range failure of section
+                                                10.1 in the large build.
 Credit error counts                             Flits, returns and grants beyond the credits held are counted on the
                                                 control-error event (the parity_ctrl field) together with the
                                                 quarantines, as the interface specifies, so software cannot tell them
