@@ -51,15 +51,17 @@ Full-size synthesis                             make synth has no result for the
                                                 present RTL was stopped to free memory for the layouts.
 make pnr and hold                               make pnr has laid out snz_cxs_egress and snz_link_mgr (the latter on the
                                                 RTL before its transmit retrain output), and both meet every sign-off
-                                                check at both corners. snz_link_rx (whole, 43,400 cells) reached detailed
-                                                routing with 9,017 violations after the first pass, and its repair passes
-                                                had not finished when this tree was tested. snz_lane at its reduced size
-                                                (DATA_LANES 2 SPARE_LANES 1 BEATS 32) waits for that router, because two
-                                                routers do not fit in memory together. A run of snz_link_tx was stopped
-                                                during placement to free memory. snz_cxs_ingress, snz_packer and
-                                                snz_unpacker have no size under 40,000 cells that their parameters allow
-                                                (small builds 155,149, 112,627 and 272,052 cells) and are not in the plan
-                                                (section 11.9). No layout has had a second attempt.
+                                                check at both corners. The run of snz_link_rx (whole, 43,400 cells)
+                                                reached detailed routing, which left 9,017 violations after its first pass
+                                                and 2,406 at 90 percent of its second. It was stopped there, after about
+                                                three hours, because its router had grown to 17 GB and the CI run of this
+                                                tree needed the memory. snz_lane at its reduced size (DATA_LANES 2
+                                                SPARE_LANES 1 BEATS 32) was held before detailed routing while that router
+                                                ran. A run of snz_link_tx was stopped during placement to free memory.
+                                                snz_cxs_ingress, snz_packer and snz_unpacker have no size under 40,000
+                                                cells that their parameters allow (small builds 155,149, 112,627 and
+                                                272,052 cells) and are not in the plan (section 11.9). No layout has had a
+                                                second attempt.
 Gate-level netlist test                         make gate-test has not passed. It builds the small-build netlist in
                                                 separately compiled blocks, each process under 9 GB (59 minutes for the
                                                 netlist of an earlier small-build synthesis). Its one run

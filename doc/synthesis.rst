@@ -711,12 +711,14 @@ The units below have not been laid out to the end.
 Unit                   State
 =====================  ===============================================================
 ``snz_link_rx``        Run with ``NUM_CORES=5``. Detailed routing left 9,017 violations
-                       after its first pass (43 minutes), and its repair passes had not
-                       finished when this section was written
+                       after its first pass (43 minutes) and 2,406 at 90 percent of its
+                       second (46 minutes). The run was stopped there, because its router
+                       had grown to 17 GB and a CI run needed the memory
 ``snz_link_tx``        A run was stopped during placement to free memory
 ``snz_lane``           Run at its reduced size with ``NUM_CORES=3``, held before detailed
-                       routing until the router of the receive link layer is done,
-                       because the two routers do not fit in 23 GB together
+                       routing while the router of the receive link layer ran, because
+                       the two routers do not fit in 23 GB together. Its detailed routing
+                       had not finished when this section was written
 ``snz_cxs_ingress``,   Not in the plan (section 11.9.3)
 ``snz_packer``,
 ``snz_unpacker``
