@@ -254,7 +254,9 @@ The tests named here were run in the small build with seeds 1 to 3, and the
 large build was not run. CI later ran them in the large build, where
 review_quantum_shares failed with seeds 2 and 3 on snz_deficit_in_range_a
 while random quanta were written (section 10.1). The range case above
-therefore does not hold there, and its cause is open. The faults found are listed below.
+does not hold when the quantum changes between the clock that builds a fresh
+turn's thermometers and the clock of the turn, and the change that gives the
+turn the quantum of its thermometers is not yet in the RTL. The faults found are listed below.
 
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run

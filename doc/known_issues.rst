@@ -17,6 +17,23 @@ reported as known failures from ``dv/tests/known_failures.txt``.
 Item                                            Reason
 ==============================================  ==========================================================================
 review_quantum_shares, large build, seeds 2     The assertion snz_deficit_in_range_a of the packer fails on the deficit of
+                                                port 0 while the test writes random quanta of 1 to 255 to the QUANTUM
+                                                register at random clocks under saturated traffic. A fresh turn is decided
+                                                on deficit thermometers built in the clock before, with the quantum of
+                                                that clock, while its level is given the quantum of its own clock. A write
+                                                landing between the two clocks lets a turn end with up to 254 slots of
+                                                deficit neither spent nor forfeited, or take up to 254 slots beyond its
+                                                deficit, and the next fresh turn adds its quantum to that value. Read from
+                                                the logic, not from a run: the deficit stays within -285 to 509, inside
+                                                its 11-bit register, and the error does not compound, because later turns
+                                                are decided exactly. Only the order of ports is affected, for a few turns
+                                                after a write, where a port may receive up to 254 extra slots or wait
+                                                until its quanta have repaid up to 285 slots. No port stalls for good, and
+                                                packet data, group order and credits do not depend on the deficit. The
+                                                packer unit testbench with random quantum writes under saturation
+                                                reproduces the failure. The fix, to give a fresh turn the quantum its
+                                                thermometers were built with, is not yet in the RTL. Seed 1 passes, and
+                                                the test passes in the small build with seeds 1 to 3.
 and 3                                           port 0 while the test writes random quanta of 1 to 255 to the QUANTUM
                                                 register at random clocks under saturated traffic. The deficit leaves the
                                                 range of plus or minus 256 that section 9.5 derives (-31 to 255), so some
