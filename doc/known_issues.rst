@@ -56,8 +56,8 @@ The targets and sign-off steps that are not met are listed below.
 Item                                            Reason
 ==============================================  ==========================================================================
 600 MHz: egress exception path                  One of two large-build runs of make synth-unit UNIT=snz_cxs_egress misses
-                                                the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The other
-                                                run of the same RTL met it by 47.8 ps.
+                                                the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The other run
+                                                of the same RTL met it by 47.8 ps.
 Full-size synthesis                             make synth has no result for the present RTL in the large build. Its run
                                                 was stopped by the out-of-memory handler after 1 h 23 min. The last full
                                                 large-build result is of the RTL before the registered take: -756.5 ps,
@@ -96,6 +96,10 @@ Formal depth                                    The packer proof is bounded to 6
                                                 the unpacker tail proof to 13 (make formal). The other five proofs are
                                                 unbounded. The packer proof uses a model of the ingress queue views,
                                                 because the real queues did not finish elaborating in 20 minutes.
+CI run time                                     The last .ci/run passed in 3,003 s with JOBS=6 on eight cores shared with
+                                                a layout router, against about half an hour. Its instrumented run
+                                                restricted to two cores has not been measured, and the estimate of section
+                                                12.6 is 5,120 s against the 120-minute limit.
 ==============================================  ==========================================================================
 
 10.3 Features and tests not yet built

@@ -788,7 +788,14 @@ test step, and about one minute for the report, the two CI runs above would
 take about 1,830 s with ``JOBS=8`` and 5,120 s with ``JOBS=2``. This is the
 estimate on which CI was changed.
 
-A full ``.ci/run`` of the present tree with instrumented builds, ``JOBS=8``,
+A full ``.ci/run`` of the present tree with instrumented builds, ``JOBS=6``,
+in a fresh clone with an empty home folder, passed in 3,003 s: 2,298 s for
+lint, elaboration, tests and proofs (230 passed, 0 failed, 2 known failures
+of section 10.1, 8 of 8 proofs), then the mutants (28 killed, none survived)
+and the coverage report (1,371 of 1,402 lines, 97.8 %, 663 of 676 branches,
+98.1 %, and 131 of 131 bins). The machine carried a layout router and a
+unit build at the time. An earlier run of an older tree with instrumented
+builds, ``JOBS=8``,
 in a fresh clone with an empty home folder, passed in 2,271 s: 1,684 s for
 lint, elaboration, tests and proofs (206 passed, 0 failed, 8 of 8 proofs),
 then the mutants (28 killed, none survived) and the coverage report (1,356 of

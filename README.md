@@ -1,4 +1,4 @@
-# Snezka-D2D
+# Snezka-D2D release 1.0
 
 Snezka-D2D is a die-to-die adapter that carries AMBA CXS streams between two
 dies over a parallel PHY. Packets are packed into 256-byte flits with a
@@ -14,6 +14,22 @@ egress port of their stream on the far die.
                  |  link_mgr: sideband, training, credit init, registers, interrupt |<---> sideband, APB
                  +------------------------------------------------------------------+
 ```
+
+## Release
+
+This is release 1.0. It has both builds end to end on a clean link, replay
+under flit errors, training, deskew, spare repair and retrain under traffic,
+and parity, error containment and the registers. Software reads the release
+in the `release_major` and `release_minor` fields of the BUILD register.
+
+The sign-off of the release is not complete. Two of the eight units have
+been laid out, the gate-level netlist has not passed its top-level test, and
+the whole large build has no synthesis result for the present RTL. One new
+test fails in the large build on a packer assertion about the range of a
+port's deficit after QUANTUM writes. Read from the logic, it changes only the
+order in which ports are served for a few turns, and no known issue loses,
+corrupts or duplicates data or hangs the link. Section 10 of the datasheet
+lists every open item.
 
 ## Builds
 
@@ -74,7 +90,7 @@ one per core (`make test JOBS=2`).
 | `make synth` | The large build through synthesis and timing |
 | `make pnr` | Layout of the units in `syn/pnr_plan.txt` (or one with `UNIT=<module>`) through routing, checked at the slow and fast corners |
 | `make synth-small` | The small build through synthesis and timing, into `build/syn/snz_d2d_top_small` |
-| `make gate` | The netlist of `make synth-small`: top-level test `bringup` in Verilator and reset from unknown state in Icarus Verilog 13 |
+| `make gate` | The netlist of `make synth-small`, checked to be the netlist of the flow's database: top-level test `bringup` in Verilator, compiled in blocks, and reset from unknown state in Icarus Verilog 13 |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the proofs,
 Rumur for the models, the OpenROAD flow for synthesis, and zlib are
@@ -92,12 +108,25 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.71 %, 96.64 % | `make test` (top test `target2`) |
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
+| Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units, one egress run misses a listed exception by 6.9 ps | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
+| Clock of the whole build, before placement, slow corner | 600 MHz | no result for the present RTL (section 10.2) | +241.4 ps | `make synth`, `make synth-small` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | 2 of 8 units pass (egress, link manager); link layers and reduced lane unit not finished (section 10.2); ingress, packer and unpacker have no size under 40,000 cells | | `make pnr` |
+| Gate-level netlist: one top-level test | passes | not simulated | not passed (section 10.2) | `make gate-test` |
+| Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
-| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 136, 130, 6 (4 of the retrain test before its fix, 2 in section 12.3.5), 639 runs not made | 670, 666, 4 (the retrain test before its fix) | `make regress` |
+| Proofs of the credit, window, order and buffer invariants | pass | 8 of 8 (5 unbounded, 3 bounded) | | `make formal` |
+| Deliberate one-line RTL faults caught | 30, at most two waived | 28 of 31 caught, 1 equivalent, 2 waived | | `make mutants` |
+| Protocol model checks and planted protocol faults caught | pass, every fault | 7,520 and 8,278,012 states, 15 of 15 faults | | `make model` |
+| CI run time | about half an hour on eight cores, well inside 120 minutes on two | 3,003 s with JOBS=6 on a shared machine; two cores not measured with instrumented builds | | `.ci/run` |
+| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 136, 130, 6, and 639 runs not made (section 12.3.5) | 670, 666, 4 (the retrain test before its fix) | `make regress` |
 
 The two directions of the link are measured separately, and the figures
 with two values give both. All figures use an acknowledgment round trip of
-128 clocks.
+128 clocks. The large-build regression was made on older trees. Four of its
+failures were of the retrain test before its fix, one was a time-out of
+reg_port_counters whose same seed passes in CI, and one was parity_egr_ctrl
+with seed 2, which the corrected reference model now passes with seeds 1 to
+10.
 
 Synthesis and timing are run before placement at the slow corner. Each unit
 output must leave from a register, which the unit runs check with a 250 ps
@@ -108,14 +137,14 @@ build unless named) and `make synth-small`.
 | Design | Worst slack at 600 MHz | Cells | Macros |
 |--------|------------------------|-------|--------|
 | `snz_cxs_ingress` (one of four) | +44.3 ps | 183,778 | 0 |
-| `snz_cxs_egress` (one of four) | +47.8 ps, and -6.9 ps in a second run | 5,534 | 0 |
-| `snz_packer` | -24.3 ps (netlist timed by a short script), +145.1 ps (small, before the last packer change) | 206,254 | 0 |
+| `snz_cxs_egress` (one of four) | +47.8 ps, and -6.9 ps on a listed exception in a second run | 5,534 | 0 |
+| `snz_packer` | +55.5 ps (netlist timed by a short script), +141.9 ps (small) | 204,166 | 0 |
 | `snz_unpacker` | +92.1 ps | 646,178 | 72 |
 | `snz_link_tx` | +41.6 ps | 50,020 | 8 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
-| `snz_lane` | -226.7 ps (large), +128.0 ps (small) | 249,029 | 0 |
+| `snz_lane` | +128.0 ps (large), +128.0 ps (small) | 247,833 | 0 |
 | `snz_link_mgr` | +120.5 ps | 13,584 | 0 |
-| Whole small build (`make synth-small`, RTL before the latest packer and link changes) | +63.2 ps | 867,482 | 28 |
+| Whole small build (`make synth-small`, RTL before the last packer, lane and register changes) | +241.4 ps | 877,334 | 28 |
 
 The whole large build has no result for the present RTL: its `make synth`
 run was stopped by the out-of-memory handler. The last full large-build run,
@@ -124,33 +153,40 @@ the present RTL breaks, with 1,784,728 cells and 80 macros. Section 11 of the
 datasheet gives every run, the small-build unit figures and the failing
 paths.
 
-The units are laid out by `make pnr` whole where they have up to 40,000
-cells. The egress (5,534 cells) and the link manager (13,562 cells) are
-planned whole. The receive and transmit link layers (43,400 and 50,020 cells)
-are planned whole because no parameter reduces their flit datapath. The
-ingress, packer, unpacker and lane have no size under 40,000 cells yet and
-are not in the plan, because their small builds are still above it. The
-egress and the link manager have been laid out, each with every net routed,
-no router DRC violation and positive setup and hold slack at both corners at
-600 MHz (egress +50.5 ps setup at the slow corner and +23.1 ps hold at the
-fast corner, link manager +70.2 ps and +26.7 ps). Section 11.9 of the datasheet
-gives the plan and the results.
+`make pnr` lays out a unit whole where it has up to 40,000 cells, and
+otherwise at a size reduced by its own parameters. The egress (5,534 cells)
+and the link manager (13,584 cells) are laid out whole. The receive and
+transmit link layers (43,400 and 50,020 cells) are laid out whole because no
+parameter reduces their flit datapath. The lane unit is laid out with 2 data
+lanes and 1 spare carrying each flit in 32 beats (`DATA_LANES 2
+SPARE_LANES 1 BEATS 32`, 33,825 cells), which keeps every lane's aligner,
+deskew FIFO and PRBS checker, the repair maps, the deskew control and both
+gearboxes. The ingress, packer and unpacker have no layout, because the
+smallest sizes their parameters allow, their small builds, have 155,149,
+112,627 and 272,052 cells. The egress and the link manager have been laid out, each with every
+net routed, no router DRC violation and positive setup and hold slack at both
+corners at 600 MHz (egress +50.5 ps setup at the slow corner and +23.1 ps hold
+at the fast corner, link manager +70.2 ps and +26.7 ps). The receive link
+layer reached detailed routing and was stopped there to free memory, the
+detailed routing of the reduced lane unit had not finished when this tree was
+tested, and a run of the transmit link layer was stopped during placement.
+Section 11.9 of the datasheet gives the plan and every result.
 
-`make formal` proves eight properties of the CXS port credits, the packer
-credits, the ingress queue, the retry window, the receive order and the
-stream buffer: five unbounded and three to a stated depth.
+The gate-level checks use the netlist of `make synth-small`, which
+`make gate-netlist` checks against the netlist of the flow's database. The
+reset check from X passed in Icarus Verilog 13 on the netlist of the RTL
+before the last packer, lane and register changes. The top-level test on the
+netlist has not passed (section 10.2 of the datasheet).
 
 `make mutants` applies the 31 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to copies of the RTL: 28 are caught by the test
 named in the table, one is proved equivalent, and two are waived with their
 reasons in `dv/mutants/waived.txt`.
 
-The protocol models (`make model`) check 7,520 states of the activation
-handshake and 8,278,012 states of go-back-N, and 15 planted protocol faults
-are each caught by the check they name.
-
 `.ci/run` runs its tests on instrumented builds and reports coverage from
-them. It passed in 2,271 s on eight cores shared with other jobs at a load
-average of 8 to 12 (section 12.6 of the datasheet). Before the builds were
-instrumented it passed in 1,462 s on eight cores and in 4,179 s restricted
+them. The run of this tree passed in 3,003 s with `JOBS=6` in a fresh clone
+with an empty home folder, on eight cores shared with a layout run
+(section 12.6 of the datasheet): 2,298 s for lint, elaboration, tests and
+proofs, then the mutants and the coverage report. Before the builds were
+instrumented CI passed in 1,462 s on eight cores and in 4,179 s restricted
 to two cores, and the instrumented two-core run has not been repeated.
