@@ -10,181 +10,279 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-The failing tests are listed below. They run in ``make test`` and are
-reported as known failures from ``dv/tests/known_failures.txt``.
+The failing tests are listed below, one row for each failing seed. They run in
+``make test`` and are reported as known failures from
+``dv/tests/known_failures.txt``.
 
-==============================================  ==========================================================================
-Item                                            Reason
-==============================================  ==========================================================================
-review_quantum_shares, large build, seeds 2     The assertion snz_deficit_in_range_a of the packer fails on the deficit of
-                                                port 0 while the test writes random quanta of 1 to 255 to the QUANTUM
-                                                register at random clocks under saturated traffic. A fresh turn is decided
-                                                on deficit thermometers built in the clock before, with the quantum of
-                                                that clock, while its level is given the quantum of its own clock. A write
-                                                landing between the two clocks lets a turn end with up to 254 slots of
-                                                deficit neither spent nor forfeited, or take up to 254 slots beyond its
-                                                deficit, and the next fresh turn adds its quantum to that value. Read from
-                                                the logic, not from a run: the deficit stays within -285 to 509, inside
-                                                its 11-bit register, and the error does not compound, because later turns
-                                                are decided exactly. Only the order of ports is affected, for a few turns
-                                                after a write, where a port may receive up to 254 extra slots or wait
-                                                until its quanta have repaid up to 285 slots. No port stalls for good, and
-                                                packet data, group order and credits do not depend on the deficit. The
-                                                packer unit testbench with random quantum writes under saturation
-                                                reproduces the failure. The fix, to give a fresh turn the quantum its
-                                                thermometers were built with, is not yet in the RTL. Seed 1 passes, and
-                                                the test passes in the small build with seeds 1 to 3.
-and 3                                           port 0 while the test writes random quanta of 1 to 255 to the QUANTUM
-                                                register at random clocks under saturated traffic. The deficit leaves the
-                                                range of plus or minus 256 that section 9.5 derives (-31 to 255), so some
-                                                turn adds a quantum to a deficit that is still positive. The cause has not
-                                                been found. The deficit sets only how many slots a port may take in its
-                                                turn, within its queue and its credits, so the order of ports and not the
-                                                packet data depends on it. The run stops at the assertion, so no run has
-                                                shown what follows, and whether the deficit can grow until its 11-bit
-                                                register wraps has not been analyzed. Seed 1 passes, and the test passes
-                                                in the small build with seeds 1 to 3. Found by CI after the fourth review,
-                                                which ran the test in the small build only.
-==============================================  ==========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - review_quantum_shares, large build, seed 2
+     - The assertion snz_deficit_in_range_a of the packer fails on the deficit
+       of port 0 while the test writes random quanta to the QUANTUM register.
+       The cause is given below the table.
+   * - review_quantum_shares, large build, seed 3
+     - The assertion snz_deficit_in_range_a of the packer fails on the deficit
+       of port 0 while the test writes random quanta to the QUANTUM register.
+       The cause is given below the table.
+
+Both seeds fail while the test writes random quanta of 1 to 255 to the
+QUANTUM register at random clocks under saturated traffic. Seed 1 passes, and
+the test passes in the small build with seeds 1 to 3. The failure was found by
+CI after the fourth review, which ran the test in the small build only.
+
+The deficit leaves the range of plus or minus 256 that section 9.5 derives
+(-31 to 255), so some turn adds a quantum to a deficit that is still positive.
+A fresh turn is decided on deficit thermometers built in the clock before,
+with the quantum of that clock, while its level is given the quantum of its
+own clock. A write landing between the two clocks lets a turn end with up to
+254 slots of deficit neither spent nor forfeited, or take up to 254 slots
+beyond its deficit, and the next fresh turn adds its quantum to that value.
+The packer unit testbench with random quantum writes under saturation
+reproduces the failure. The fix, to give a fresh turn the quantum its
+thermometers were built with, is not yet in the RTL.
+
+The run stops at the assertion, so no run has shown what follows. Read from
+the logic and not from a run, the deficit stays within -285 to 509, inside its
+11-bit register, and the error does not compound, because later turns are
+decided exactly. The deficit sets only how many slots a port may take in its
+turn, within its queue and its credits, so packet data, group order and
+credits do not depend on it. Only the order of ports is affected, for a few
+turns after a write, where a port may receive up to 254 extra slots or wait
+until its quanta have repaid up to 285 slots. No port stalls for good.
 
 10.2 Targets and sign-off
 =========================
 
-The targets and sign-off steps that are not met are listed below.
+The targets and sign-off steps that are not met are listed below. The layout
+rows cover every unit, including the two whose layout meets sign-off.
 
-==============================================  ==========================================================================
-Item                                            Reason
-==============================================  ==========================================================================
-600 MHz: egress exception path                  One of two large-build runs of make synth-unit UNIT=snz_cxs_egress misses
-                                                the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The other run
-                                                of the same RTL met it by 47.8 ps.
-Full-size synthesis                             make synth has no result for the present RTL in the large build. Its run
-                                                was stopped by the out-of-memory handler after 1 h 23 min. The last full
-                                                large-build result is of the RTL before the registered take: -756.5 ps,
-                                                total -4,859,842.0 ps, 1,784,728 cells and 80 macros, 362,148 um2, every
-                                                worst path in the take loop that the present RTL breaks (section 11.6).
-                                                The full small build (make synth-small) meets the clock with +241.4 ps on
-                                                the RTL before the last packer, lane and register changes. A run of the
-                                                present RTL was stopped to free memory for the layouts.
-make pnr and hold                               make pnr has laid out snz_cxs_egress and snz_link_mgr (the latter on the
-                                                RTL before its transmit retrain output), and both meet every sign-off
-                                                check at both corners. The run of snz_link_rx (whole, 43,400 cells)
-                                                reached detailed routing, which left 9,017 violations after its first pass
-                                                and 2,406 at 90 percent of its second. It was stopped there, after about
-                                                three hours, because its router had grown to 17 GB and the CI run of this
-                                                tree needed the memory. snz_lane at its reduced size (DATA_LANES 2
-                                                SPARE_LANES 1 BEATS 32) was held before detailed routing while that router
-                                                ran. A run of snz_link_tx was stopped during placement to free memory.
-                                                snz_cxs_ingress, snz_packer and snz_unpacker have no size under 40,000
-                                                cells that their parameters allow (small builds 155,149, 112,627 and
-                                                272,052 cells) and are not in the plan (section 11.9). No layout has had a
-                                                second attempt.
-Gate-level netlist test                         make gate-test has not passed. It builds the small-build netlist in
-                                                separately compiled blocks, each process under 9 GB (59 minutes for the
-                                                netlist of an earlier small-build synthesis). Its one run
-                                                failed at clock 816 (CXSACTIVEREQ fell in ACTIVATE on three egress ports),
-                                                because the platform's flip-flop models pass a new value through in the
-                                                same clock edge under Verilator. The test now uses dv/gate/asap7_flops.v
-                                                and has not been run with it. A rebuild of two blocks by hand with these
-                                                models brought the link up after 823 clocks, as in the RTL run, and no
-                                                check failed in 25 minutes of simulation before it was stopped. bringup
-                                                needs more than an hour of simulation at about 4 clocks per second. The
-                                                reset check from X (make gate-reset) passed on the netlist of the RTL
-                                                before the last packer, lane and register changes. The large-build netlist
-                                                has not been simulated.
-Formal depth                                    The packer proof is bounded to 6 clocks, the unpacker order proof to 9 and
-                                                the unpacker tail proof to 13 (make formal). The other five proofs are
-                                                unbounded. The packer proof uses a model of the ingress queue views,
-                                                because the real queues did not finish elaborating in 20 minutes.
-CI run time                                     The last .ci/run passed in 3,003 s with JOBS=6 on eight cores shared with
-                                                a layout router, against about half an hour. Its instrumented run
-                                                restricted to two cores has not been measured, and the estimate of section
-                                                12.6 is 5,120 s against the 120-minute limit.
-==============================================  ==========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - 600 MHz, egress exception path
+     - One of two large-build runs of make synth-unit UNIT=snz_cxs_egress
+       misses the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The
+       other run of the same RTL met it by 47.8 ps.
+   * - Full-size synthesis, large build
+     - make synth has no result for the present RTL in the large build. Its
+       run was stopped by the out-of-memory handler after 1 h 23 min. The last
+       full large-build result is of the RTL before the registered take, with a
+       worst slack of -756.5 ps, a total of -4,859,842.0 ps, 1,784,728 cells and
+       80 macros, and 362,148 um2. Every worst path is in the take loop that
+       the present RTL breaks (section 11.6).
+   * - Full-size synthesis, small build
+     - The full small build (make synth-small) meets the clock with +241.4 ps
+       on the RTL before the last packer, lane and register changes. A run of
+       the present RTL was stopped to free memory for the layouts.
+   * - make pnr, snz_cxs_egress
+     - make pnr has laid out the unit, and it meets every sign-off check at
+       both corners.
+   * - make pnr, snz_link_mgr
+     - make pnr has laid out the unit on the RTL before its transmit retrain
+       output, and it meets every sign-off check at both corners.
+   * - make pnr, snz_link_rx
+     - The run of the whole unit (43,400 cells) reached detailed routing, which
+       left 9,017 violations after its first pass and 2,406 at 90 percent of its
+       second. It was stopped there, after about three hours, because its
+       router had grown to 17 GB and the CI run of this tree needed the memory.
+       The layout has had no second attempt.
+   * - make pnr, snz_lane
+     - The unit at its reduced size (DATA_LANES 2 SPARE_LANES 1 BEATS 32) was
+       held before detailed routing while the router of snz_link_rx ran. The
+       layout has had no second attempt.
+   * - make pnr, snz_link_tx
+     - A run was stopped during placement to free memory. The layout has had
+       no second attempt.
+   * - make pnr, snz_cxs_ingress
+     - The unit has no size under 40,000 cells that its parameters allow
+       (small build 155,149 cells) and is not in the plan (section 11.9).
+   * - make pnr, snz_packer
+     - The unit has no size under 40,000 cells that its parameters allow
+       (small build 112,627 cells) and is not in the plan (section 11.9).
+   * - make pnr, snz_unpacker
+     - The unit has no size under 40,000 cells that its parameters allow
+       (small build 272,052 cells) and is not in the plan (section 11.9).
+   * - Gate-level netlist test
+     - make gate-test has not passed. It builds the small-build netlist in
+       separately compiled blocks, each process under 9 GB (59 minutes for the
+       netlist of an earlier small-build synthesis). Its one run failed at
+       clock 816 (CXSACTIVEREQ fell in ACTIVATE on three egress ports), because
+       the platform's flip-flop models pass a new value through in the same
+       clock edge under Verilator. The test now uses dv/gate/asap7_flops.v and
+       has not been run with it. A rebuild of two blocks by hand with these
+       models brought the link up after 823 clocks, as in the RTL run, and no
+       check failed in 25 minutes of simulation before it was stopped. bringup
+       needs more than an hour of simulation at about 4 clocks per second.
+   * - Gate-level reset check
+     - The reset check from X (make gate-reset) passed on the netlist of the
+       RTL before the last packer, lane and register changes.
+   * - Gate-level simulation, large build
+     - The large-build netlist has not been simulated.
+   * - Formal depth, packer proof
+     - The proof is bounded to 6 clocks (make formal). It uses a model of the
+       ingress queue views, because the real queues did not finish elaborating
+       in 20 minutes.
+   * - Formal depth, unpacker order proof
+     - The proof is bounded to 9 clocks (make formal).
+   * - Formal depth, unpacker tail proof
+     - The proof is bounded to 13 clocks (make formal).
+   * - CI run time, eight cores
+     - The last .ci/run passed in 3,003 s with JOBS=6 on eight cores shared
+       with a layout router, against about half an hour.
+   * - CI run time, two cores
+     - The instrumented run restricted to two cores has not been measured. The
+       estimate of section 12.6 is 5,120 s against the 120-minute limit.
+
+The other five proofs of make formal are unbounded.
 
 10.3 Features and tests not yet built
 =====================================
 
 The missing features and tests are listed below.
 
-==============================================  ==========================================================================
-Item                                            Reason
-==============================================  ==========================================================================
-Lane checks in DATA mode                        A lane that fails while the link is active is found only through CRC
-                                                errors, by a bad-flit run or by replays without progress, and the retrain
-                                                that follows maps it out. A lane stuck at 0 that carries only payload bits
-                                                is not seen on an idle link, because idle flits carry zero payload slots,
-                                                so it is found only once traffic runs (test health_idle_stuck_zero).
-Link manager testbench                          The link manager has no unit testbench in the repository. Its behaviour is
-                                                covered by the top-level tests only. The link unit testbench leaves the
-                                                bad-flit inputs of link_rx unconnected, so the bad-flit run is checked at
-                                                the top level only.
-Top-level register tests                        The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
-==============================================  ==========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Lane checks in DATA mode
+     - A lane that fails while the link is active is found only through CRC
+       errors, by a bad-flit run or by replays without progress, and the
+       retrain that follows maps it out. A lane stuck at 0 that carries only
+       payload bits is not seen on an idle link, because idle flits carry zero
+       payload slots, so it is found only once traffic runs (test
+       health_idle_stuck_zero).
+   * - Link manager unit testbench
+     - The link manager has no unit testbench in the repository. Its behaviour
+       is covered by the top-level tests only.
+   * - Link unit testbench, bad-flit inputs
+     - The link unit testbench leaves the bad-flit inputs of link_rx
+       unconnected, so the bad-flit run is checked at the top level only.
+   * - Top-level register tests
+     - The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
 
 10.4 Weaknesses
 ===============
 
 The known weaknesses are listed below.
 
-==============================================  ==========================================================================
-Item                                            Reason
-==============================================  ==========================================================================
-Verible formatting                              The RTL has not been formatted with Verible, because the project's format
-                                                settings are not chosen yet and the default settings rewrite the aligned
-                                                port lists.
-Undriven outputs in make elab                   The Yosys check does not report an undriven top-level output. Verilator's
-                                                UNDRIVEN warning in make lint covers it.
-Waived mutants                                  M22 (egress loss backlog width) and M26 (reset value of a lane deskew
-                                                capture flag) survive and are waived in dv/mutants/waived.txt with their
-                                                reasons. Neither is proved equivalent: the eqy sat strategy passed a
-                                                partition that differs in a reset value, so it was not trusted for M26.
-                                                M08 is recorded as equivalent because its line is outside the synthesized
-                                                logic and the two netlists are identical.
-Model limits                                    Rumur's liveness check shows only that completion stays reachable. The go-
-                                                back-N model carries data in one direction, with a two-stage pipeline and
-                                                no slot maps or freed counts.
-Seeds and run lengths                           Most top-level tests run one seed, and the large build simulates at about
-                                                2,300 clocks per second, so runs are short.
-APB bridge assertions                           The assertions of the core half of the APB bridge are disabled during the
-                                                core reset, because the bridge reset passes through a synchronizer and the
-                                                state is unknown for the first clocks.
-Power-up                                        Both resets must be held together for at least three clocks of each clock.
-Testbench self-test                             tb_selftest checks the testbench's own monitors, runs by the command in
-                                                section 12 and is not part of make test.
-Unit testbenches                                The unit testbenches were written by the designers of their units, with
-                                                expected values from their own models. Only the top-level testbench and
-                                                its reference model were written from the specification alone.
-Design review of later changes                  The registered take, the link health rule and the registered NAK-sent flag
-                                                were reviewed from the datasheet alone (section 9.3), and so were the
-                                                deferred deficit update of the packer, the flit drain of the retrain
-                                                request step and the BUILD release fields (section 9.5). Row 2 of section
-                                                9.3 still lacks its ingress unit test of a 14-slot take and a spilled
-                                                group in the clear clock. The review tests of section 9.5 were run in the
-                                                small build before CI, and CI found the deficit range failure of section
-                                                10.1 in the large build.
-Credit error counts                             Flits, returns and grants beyond the credits held are counted on the
-                                                control-error event (the parity_ctrl field) together with the
-                                                quarantines, as the interface specifies, so software cannot tell them
-                                                apart from the counters alone.
-Seeds                                           make regress has run every small-build test with seeds 1 to 10 (640
-                                                runs, all passed), but the large build only in part: in two runs stopped
-                                                at their stop times, every test with seed 1 and 27 with seed 2, on a tree
-                                                before the latest changes, and the review tests with seeds 1 to 10 (section
-                                                12.3.5). 639 large-build runs have not been made. In the second run
-                                                reg_port_counters reached the 900 s limit with seed 1 on the loaded
-                                                machine, and the same test and seed passed in CI on the present tree.
-CI on two cores                                 .ci/run restricted to two cores was measured (4,179 s) before the builds
-                                                were instrumented for coverage, and not since. The estimate for the
-                                                present CI is 5,120 s (section 12.6).
-Seed reach                                      apb_regs, reg_meet, reg_port_counters and reg_reset run the same sequence
-                                                at every seed, and reg_link_down one of two, so their extra seeds repeat
-                                                the same check with other data values at most. The PHY of direction A to
-                                                B at seed n + 1 draws the same random bit errors as direction B to A at
-                                                seed n, because both take the seed 2n + 3.
-Top-level fairness at far quanta                With one packet per group, one port carries at most about 1.25 to 1.45
-                                                slots per clock through its ingress at the top level of the small build,
-                                                so quanta of 16 and 48 give slot shares of 0.36 and 0.64 there, as a work-
-                                                conserving round robin must. Shares at quanta far apart under saturation
-                                                are checked by the packer unit test only (section 9.5).
-==============================================  ==========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Verible formatting
+     - The RTL has not been formatted with Verible, because the project's
+       format settings are not chosen yet and the default settings rewrite the
+       aligned port lists.
+   * - Undriven outputs in make elab
+     - The Yosys check does not report an undriven top-level output. Verilator's
+       UNDRIVEN warning in make lint covers it.
+   * - Mutant M22
+     - M22 (egress loss backlog width) survives and is waived in
+       dv/mutants/waived.txt with its reason. It is not proved equivalent.
+   * - Mutant M26
+     - M26 (reset value of a lane deskew capture flag) survives and is waived
+       in dv/mutants/waived.txt with its reason. It is not proved equivalent.
+       The eqy sat strategy passed a partition that differs in a reset value,
+       so it was not trusted for M26.
+   * - Mutant M08
+     - M08 is recorded as equivalent because its line is outside the
+       synthesized logic and the two netlists are identical.
+   * - Model limits, liveness check
+     - Rumur's liveness check shows only that completion stays reachable.
+   * - Model limits, go-back-N model
+     - The go-back-N model carries data in one direction, with a two-stage
+       pipeline and no slot maps or freed counts.
+   * - Top-level seeds
+     - Most top-level tests run one seed.
+   * - Large-build run lengths
+     - The large build simulates at about 2,300 clocks per second, so runs are
+       short.
+   * - APB bridge assertions
+     - The assertions of the core half of the APB bridge are disabled during
+       the core reset, because the bridge reset passes through a synchronizer
+       and the state is unknown for the first clocks.
+   * - Power-up
+     - Both resets must be held together for at least three clocks of each
+       clock.
+   * - Testbench self-test
+     - tb_selftest checks the testbench's own monitors, runs by the command in
+       section 12 and is not part of make test.
+   * - Unit testbenches
+     - The unit testbenches were written by the designers of their units, with
+       expected values from their own models. Only the top-level testbench and
+       its reference model were written from the specification alone.
+   * - Design review, registered take
+     - The change was reviewed from the datasheet alone (section 9.3).
+   * - Design review, link health rule
+     - The change was reviewed from the datasheet alone (section 9.3).
+   * - Design review, registered NAK-sent flag
+     - The change was reviewed from the datasheet alone (section 9.3).
+   * - Design review, section 9.3 row 2
+     - Row 2 of section 9.3 still lacks its ingress unit test of a 14-slot take
+       and a spilled group in the clear clock.
+   * - Design review, deferred deficit update of the packer
+     - The change was reviewed from the datasheet alone (section 9.5).
+   * - Design review, flit drain of the retrain request step
+     - The change was reviewed from the datasheet alone (section 9.5).
+   * - Design review, BUILD release fields
+     - The change was reviewed from the datasheet alone (section 9.5).
+   * - Design review, section 9.5 review tests
+     - The review tests of section 9.5 were run in the small build before CI,
+       and CI found the deficit range failure of section 10.1 in the large
+       build.
+   * - Credit error counts
+     - Flits, returns and grants beyond the credits held are counted on the
+       control-error event (the parity_ctrl field) together with the
+       quarantines, as the interface specifies, so software cannot tell them
+       apart from the counters alone.
+   * - make regress, small build
+     - make regress has run every small-build test with seeds 1 to 10 (640
+       runs, all passed).
+   * - make regress, large build
+     - make regress has run the large build only in part. In two runs stopped
+       at their stop times it ran every test with seed 1 and 27 with seed 2, on
+       a tree before the latest changes, and the review tests with seeds 1 to
+       10 (section 12.3.5). 639 large-build runs have not been made.
+   * - make regress, large build, reg_port_counters seed 1
+     - In the second large-build run reg_port_counters reached the 900 s limit
+       with seed 1 on the loaded machine. The same test and seed passed in CI
+       on the present tree.
+   * - CI on two cores
+     - .ci/run restricted to two cores was measured (4,179 s) before the builds
+       were instrumented for coverage, and not since. The estimate for the
+       present CI is 5,120 s (section 12.6).
+   * - Seed reach, apb_regs
+     - The test runs the same sequence at every seed, so its extra seeds repeat
+       the same check with other data values at most.
+   * - Seed reach, reg_meet
+     - The test runs the same sequence at every seed, so its extra seeds repeat
+       the same check with other data values at most.
+   * - Seed reach, reg_port_counters
+     - The test runs the same sequence at every seed, so its extra seeds repeat
+       the same check with other data values at most.
+   * - Seed reach, reg_reset
+     - The test runs the same sequence at every seed, so its extra seeds repeat
+       the same check with other data values at most.
+   * - Seed reach, reg_link_down
+     - At every seed the test runs one of two sequences, so its extra seeds
+       repeat the same checks with other data values at most.
+   * - Seed reach, PHY bit errors
+     - The PHY of direction A to B at seed n + 1 draws the same random bit
+       errors as direction B to A at seed n, because both take the seed 2n + 3.
+   * - Top-level fairness at far quanta
+     - With one packet per group, one port carries at most about 1.25 to 1.45
+       slots per clock through its ingress at the top level of the small build,
+       so quanta of 16 and 48 give slot shares of 0.36 and 0.64 there, as a
+       work-conserving round robin must. Shares at quanta far apart under
+       saturation are checked by the packer unit test only (section 9.5).
