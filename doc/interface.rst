@@ -303,23 +303,39 @@ port's counters (section 6). Data parity and placement errors raise their
 interrupt causes, and a control error raises the quarantine cause only when
 it quarantines the port (section 6.5).
 
-====================================================  ======================================================  ======================
-Error                                                 Action                                                  Counted as
-====================================================  ======================================================  ======================
-Ingress parity on CXSDATA, CXSCNTL, CXSPRCLTYPE or    Every packet with a byte in that CXS flit ends with     data parity error
-CXSLAST (flit with CXSVALID)                          end error
-Ingress parity on CXSVALID or CXSCRDRTN (any clock),  Quarantine, with the open packet and group closed as    control error
-or on the stable CXSACTIVEREQ pair                    in section 2.4.5
-Ingress placement violation                           The open packet closes with end error, the rest of the  placement error, and
-                                                      flit is dropped                                         dropped packets
-Ingress flit or return without a credit               Ignored                                                 control error
-Ingress flit dropped (quarantine, STOP, ACTIVATE,     Dropped whole                                           dropped packets
-link down)
-Egress parity on CXSCRDGNT, CXSACTIVEACK or           Quarantine. Flits not yet on the pins are discarded     control error, and
-CXSDEACTHINT                                          with their slots                                        closed packets
-Egress grant in STOP or beyond 15 credits             Ignored                                                 control error
-Egress link down with a packet open                   Closing flit with ENDERROR                              closed packet
-====================================================  ======================================================  ======================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 42 18
+
+   * - Error
+     - Action
+     - Counted as
+   * - Ingress parity on CXSDATA, CXSCNTL, CXSPRCLTYPE or CXSLAST (flit with
+       CXSVALID)
+     - Every packet with a byte in that CXS flit ends with end error
+     - data parity error
+   * - Ingress parity on CXSVALID or CXSCRDRTN (any clock), or on the stable
+       CXSACTIVEREQ pair
+     - Quarantine, with the open packet and group closed as in section 2.4.5
+     - control error
+   * - Ingress placement violation
+     - The open packet closes with end error, the rest of the flit is dropped
+     - placement error, and dropped packets
+   * - Ingress flit or return without a credit
+     - Ignored
+     - control error
+   * - Ingress flit dropped (quarantine, STOP, ACTIVATE, link down)
+     - Dropped whole
+     - dropped packets
+   * - Egress parity on CXSCRDGNT, CXSACTIVEACK or CXSDEACTHINT
+     - Quarantine. Flits not yet on the pins are discarded with their slots
+     - control error, and closed packets
+   * - Egress grant in STOP or beyond 15 credits
+     - Ignored
+     - control error
+   * - Egress link down with a packet open
+     - Closing flit with ENDERROR
+     - closed packet
 
 A quarantined port grants nothing (ingress) or sends nothing (egress),
 asserts CXSDEACTHINT (ingress), and leaves RUN as the handshake allows. An

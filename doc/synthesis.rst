@@ -71,29 +71,54 @@ before it was stopped.
 
 The flow settings that differ from the platform defaults are listed below.
 
-==============================  ===========================  ==================================================
-Setting                         Value                        Reason
-==============================  ===========================  ==================================================
-``SYNTH_HDL_FRONTEND``          ``slang``                    Same SystemVerilog front end as the lint and
-                                                             elaboration targets
-``SYNTH_ARGS``                  ``-noabc``                   Leaves technology mapping to the flow's own ABC
-                                                             step, which is given the clock period
-``ADDER_MAP_FILE``              empty                        Adders keep the flow's Kogge-Stone carry map
-                                                             instead of the platform's full-adder cells
-``CORNER``                      ``WC``                       Synthesis maps against the slow corner
-``CORNERS``                     ``WC BC``                    Slow and fast corners for timing
-``WC_LIB_FILES``                NLDM slow libraries and      The SRAM macros must be timed at both corners
-                                the macros
-``BC_LIB_FILES``                NLDM fast libraries and
-                                the macros
-``ADDITIONAL_LEFS``,            ``fakeram7_64x256``,         The macros that ``snz_ram_1p`` can instantiate
-``ADDITIONAL_LIBS``             ``fakeram7_256x256``,
-                                ``fakeram7_128x64``
-``GDS_ALLOW_EMPTY``             ``fake.*``                   The macros have no layout
-``MACRO_PLACE_HALO``            ``2 2``                      Halo around each macro, in micrometres
-``CORE_UTILIZATION``            40                           Starting point for the layout flow
-``PLACE_DENSITY``               0.60                         Starting point for the layout flow
-==============================  ===========================  ==================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - Same SystemVerilog front end as the lint and elaboration targets
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - Leaves technology mapping to the flow's own ABC step, which is given
+       the clock period
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - Adders keep the flow's Kogge-Stone carry map instead of the platform's
+       full-adder cells
+   * - ``CORNER``
+     - ``WC``
+     - Synthesis maps against the slow corner
+   * - ``CORNERS``
+     - ``WC BC``
+     - Slow and fast corners for timing
+   * - ``WC_LIB_FILES``
+     - NLDM slow libraries and the macros
+     - The SRAM macros must be timed at both corners
+   * - ``BC_LIB_FILES``
+     - NLDM fast libraries and the macros
+     - The SRAM macros must be timed at both corners
+   * - ``ADDITIONAL_LEFS``
+     - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``
+     - The macros that ``snz_ram_1p`` can instantiate
+   * - ``ADDITIONAL_LIBS``
+     - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``
+     - The macros that ``snz_ram_1p`` can instantiate
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The macros have no layout
+   * - ``MACRO_PLACE_HALO``
+     - ``2 2``
+     - Halo around each macro, in micrometres
+   * - ``CORE_UTILIZATION``
+     - 40
+     - Starting point for the layout flow
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - Starting point for the layout flow
 
 The flow refuses an inferred memory larger than 4,096 bits. Storage above
 that size must go through ``snz_ram_1p``, which maps it to the macros when
@@ -707,22 +732,30 @@ after 74 minutes in the second pass of detailed routing.
 
 The units below have not been laid out to the end.
 
-=====================  ===============================================================
-Unit                   State
-=====================  ===============================================================
-``snz_link_rx``        Run with ``NUM_CORES=5``. Detailed routing left 9,017 violations
-                       after its first pass (43 minutes) and 2,406 at 90 percent of its
-                       second (46 minutes). The run was stopped there, because its router
-                       had grown to 17 GB and a CI run needed the memory
-``snz_link_tx``        A run was stopped during placement to free memory
-``snz_lane``           Run at its reduced size with ``NUM_CORES=3``, held before detailed
-                       routing while the router of the receive link layer ran, because
-                       the two routers do not fit in 23 GB together. Its detailed routing
-                       had not finished when this section was written
-``snz_cxs_ingress``,   Not in the plan (section 11.9.3)
-``snz_packer``,
-``snz_unpacker``
-=====================  ===============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - State
+   * - ``snz_link_rx``
+     - Run with ``NUM_CORES=5``. Detailed routing left 9,017 violations after
+       its first pass (43 minutes) and 2,406 at 90 percent of its second (46
+       minutes). The run was stopped there, because its router had grown to
+       17 GB and a CI run needed the memory
+   * - ``snz_link_tx``
+     - A run was stopped during placement to free memory
+   * - ``snz_lane``
+     - Run at its reduced size with ``NUM_CORES=3``, held before detailed
+       routing while the router of the receive link layer ran, because the two
+       routers do not fit in 23 GB together. Its detailed routing had not
+       finished when this section was written
+   * - ``snz_cxs_ingress``
+     - Not in the plan (section 11.9.3)
+   * - ``snz_packer``
+     - Not in the plan (section 11.9.3)
+   * - ``snz_unpacker``
+     - Not in the plan (section 11.9.3)
 
 ``make pnr`` without ``UNIT`` has not been run through the whole plan. The
 sign-off check was also run on copies of the egress reports with a hold

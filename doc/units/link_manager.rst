@@ -87,18 +87,23 @@ in ACTIVE.
 The table lists the events that take the link down. Each one moves the state
 machine to LINK_DOWN in the next clock, whatever retrain request is pending.
 
-=================================  ===========================================
-Event                              States
-=================================  ===========================================
-``train_timeout`` clocks in state  PRBS, MAP_XCHG, ALIGN, CREDIT_INIT, and
-                                   each step of RETRAIN
-More failing lanes than spares     ALIGN and the alignment step of RETRAIN
-Fatal link error (``fatal`` of     CREDIT_INIT, ACTIVE, RETRAIN
-the receive link layer event, or
-``i_unp_fatal``)
-HELLO received                     CREDIT_INIT, ACTIVE, RETRAIN
-HELLO with a new tag received      PRBS, MAP_XCHG, ALIGN
-=================================  ===========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - States
+   * - ``train_timeout`` clocks in state
+     - PRBS, MAP_XCHG, ALIGN, CREDIT_INIT, and each step of RETRAIN
+   * - More failing lanes than spares
+     - ALIGN and the alignment step of RETRAIN
+   * - Fatal link error (``fatal`` of the receive link layer event, or
+       ``i_unp_fatal``)
+     - CREDIT_INIT, ACTIVE, RETRAIN
+   * - HELLO received
+     - CREDIT_INIT, ACTIVE, RETRAIN
+   * - HELLO with a new tag received
+     - PRBS, MAP_XCHG, ALIGN
 
 A HELLO shows that the far adapter started over, after a core reset or its
 own link down. While ``o_link_up`` is low the link layers and the unpacker
@@ -128,15 +133,18 @@ events of the transmit link layer as the table shows. It counts only in
 ACTIVE and is zero in every other state. A ``retrain_threshold`` of 0 turns
 this trigger off.
 
-=====================================  =======================================
-Event                                  No-progress count
-=====================================  =======================================
-``replay_start`` with ``no_progress``  Increased by 1, saturating at the
-                                       threshold
-``replay_start`` alone                 Set to 1
-Entering RETRAIN, or any state other   Cleared
-than ACTIVE
-=====================================  =======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - No-progress count
+   * - ``replay_start`` with ``no_progress``
+     - Increased by 1, saturating at the threshold
+   * - ``replay_start`` alone
+     - Set to 1
+   * - Entering RETRAIN, or any state other than ACTIVE
+     - Cleared
 
 A local request (register, count, bad-flit run or missing good flit) is kept
 while ACTIVE lasts and acts only once the far side has been seen in ACTIVE,
