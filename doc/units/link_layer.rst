@@ -114,25 +114,25 @@ retrain starts.
 
 The state registers of the transmitter are listed below.
 
-=================  =====  ===========  ==================================================
-Register           Width  Link-up      Content
-=================  =====  ===========  ==================================================
-``next_seq_r``     8      0            Sequence number of the next data flit
-``last_seq_r``     8      255          Sequence number of the last data flit taken
-``far_ack_r``      8      255          Last far acknowledge taken
-``outstanding_r``  8      0            Data flits not yet acknowledged, at most RETRY_DEPTH
-``replaying_r``    1      0            A replay is in progress or armed
-``replay_seq_r``   8      0            Sequence number of the next replay flit
-``progress_r``     1      1            Acknowledge progress since the last replay start
-``timer_r``        16     0            Clocks without progress while flits are outstanding
-``timer_due_r``    1      0            ``timer_r`` has reached the previous ``i_replay_timeout`` (1 with a
-                                       timeout of 0)
-``window_wraps_r`` 1      0            ``last_seq_r`` is below ``far_ack_r``, so the window wraps past 255
-``ready_no_ack_r`` 1      1            Window room, no replay and no timer expiry, the ready without an
-                                       acknowledge
-``nak_sent_r``     1      0            The last header built carried the NAK (``o_local_nak_sent``)
-``retrain_r``      1      0            ``i_retrain`` one clock earlier
-=================  =====  ===========  ==================================================
+====================  =====  ===========  ==================================================
+Register              Width  Link-up      Content
+====================  =====  ===========  ==================================================
+``next_seq_r``        8      0            Sequence number of the next data flit
+``last_seq_r``        8      255          Sequence number of the last data flit taken
+``far_ack_r``         8      255          Last far acknowledge taken
+``outstanding_r``     8      0            Data flits not yet acknowledged, at most RETRY_DEPTH
+``replaying_r``       1      0            A replay is in progress or armed
+``replay_seq_r``      8      0            Sequence number of the next replay flit
+``progress_r``        1      1            Acknowledge progress since the last replay start
+``timer_r``           16     0            Clocks without progress while flits are outstanding
+``timer_due_r``       1      0            ``timer_r`` has reached the previous ``i_replay_timeout`` (1 with a
+                                          timeout of 0)
+``window_wraps_r``    1      0            ``last_seq_r`` is below ``far_ack_r``, so the window wraps past 255
+``ready_no_ack_r``    1      1            Window room, no replay and no timer expiry, the ready without an
+                                          acknowledge
+``nak_sent_r``        1      0            The last header built carried the NAK (``o_local_nak_sent``)
+``retrain_r``         1      0            ``i_retrain`` one clock earlier
+====================  =====  ===========  ==================================================
 
 7.3.3 Receive link layer
 ========================
