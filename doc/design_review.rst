@@ -29,9 +29,7 @@ No.   Failing case                                  Severity  Fix               
 5     Credit initialization is skipped after a      High      Credit initialization on every training from reset  Top tests train_timeout, far_reset,
       link down or a far reset                                or link down, full-training flag in the handshake   core_reset
 6     The packer's run selection cannot close at    High      Available-credit register per stream, run tables    make synth-unit UNIT=snz_packer:
-      1.667 ns                                                one stage ahead, thermometer sums in the loop       register to register met, the path
-                                                                                                                  through the ingress pop is still missed
-                                                                                                                  (section 10.2)
+      1.667 ns                                                one stage ahead, thermometer sums in the loop       met at the slow corner (section 11.5)
 7     The stream buffer needs 1.125 SRAM accesses   High      Head refill beats row writes, flop tail, and the    Unpacker unit test (burst, replay), top
       per clock in the large build                            banking of 9.2 case 1                               test cont_replay
 8     A 64-slot ingress queue cannot back 15        Medium    Queue of 112 slots (large) and 80 (small)           Top tests one_port_mix, target1

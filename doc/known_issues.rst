@@ -219,9 +219,10 @@ The known weaknesses are listed below.
      - tb_selftest checks the testbench's own monitors, runs by the command in
        section 12 and is not part of make test.
    * - Unit testbenches
-     - The unit testbenches were written by the designers of their units, with
-       expected values from their own models. Only the top-level testbench and
-       its reference model were written from the specification alone.
+     - The unit testbenches were written together with their units, and their
+       expected values come from models written from the unit design. Only the
+       top-level testbench and its reference model were written from the
+       specification alone.
    * - Design review, registered take
      - The change was reviewed from the datasheet alone (section 9.3).
    * - Design review, link health rule
