@@ -153,7 +153,6 @@ module snz_cxs_egress
   logic [CXS_SLOTS-1:0]   head_start;
   logic [CXS_SLOTS-1:0]   head_end;
   logic [CXS_SLOTS-1:0]   head_group_end;
-  logic [CXS_SLOTS-1:0]   head_error;
   logic [CXS_SLOTS-1:0]   head_type_change;
   logic [CXS_SLOTS-1:0]   head_cut;
   logic [CXS_SLOTS-1:0]   head_close;
@@ -164,7 +163,6 @@ module snz_cxs_egress
       head_start[i]       = i_str_slots[i].tag.pkt_start;
       head_end[i]         = i_str_slots[i].tag.pkt_end;
       head_group_end[i]   = i_str_slots[i].tag.group_end;
-      head_error[i]       = i_str_slots[i].tag.end_error;
       head_type_change[i] = (i != 0) && head_start[i]
                             && (i_str_slots[i].tag.prcltype != i_str_slots[0].tag.prcltype);
 
@@ -179,38 +177,49 @@ module snz_cxs_egress
   // ---------------------------------------------------------------------------
   // Run of slots for the next flit
   // ---------------------------------------------------------------------------
-  logic [POP_W-1:0]       run_len;
+  // The run is decoded per slot rather than as a chain over the slots,
+  // because the pop follows it into the unpacker within the same clock.
   logic [CXS_SLOTS-1:0]   run_used;
   logic [CXS_SLOTS-1:0]   run_last;
+  logic [CXS_SLOTS-1:0]   run_fit;
+  logic [POP_W-1:0]       run_len;
   logic                   run_legal;
   logic                   run_group_end;
   logic                   run_cut;
   logic                   run_open;
   logic [POP_W-1:0]       lead_nonstart;
 
+  // Slot in the run, and last slot of the run
   always_comb begin
-    logic stop;
-    stop    = 1'b0;
-    run_len = '0;
     for (int i = 0; i < CXS_SLOTS; i++) begin
-      if (!stop && head_valid[i] && !head_type_change[i]) begin
-        run_len = POP_W'(i + 1);
-        stop    = head_group_end[i];
+      run_used[i] = head_valid[i];
+      for (int j = 0; j <= i; j++) begin
+        run_used[i] = run_used[i] && !head_type_change[j];
+      end
+      for (int j = 0; j < i; j++) begin
+        run_used[i] = run_used[i] && !head_group_end[j];
+      end
+    end
+    for (int i = 0; i < CXS_SLOTS; i++) begin
+      if (i == CXS_SLOTS - 1) begin
+        run_last[i] = run_used[i];
       end else begin
-        stop = 1'b1;
+        run_last[i] = run_used[i] && (head_group_end[i] || !head_valid[i+1]
+                                      || head_type_change[i+1]);
       end
     end
   end
 
+  // A run may end only where a packet ends or closes, unless it fills the flit
   always_comb begin
+    run_len = '0;
     for (int i = 0; i < CXS_SLOTS; i++) begin
-      run_used[i] = POP_W'(i) < run_len;
-      run_last[i] = POP_W'(i + 1) == run_len;
+      run_fit[i] = run_last[i] && ((i == CXS_SLOTS - 1) || head_close[i]);
+      run_len    = run_len | (run_last[i] ? POP_W'(i + 1) : '0);
     end
   end
 
-  assign run_legal     = (run_len != '0)
-                         && ((run_len == POP_W'(CXS_SLOTS)) || |(run_last & head_close));
+  assign run_legal     = |run_fit;
   assign run_group_end = |(run_last & head_group_end);
   assign run_cut       = |(run_last & head_cut);
   assign run_open      = !(|(run_last & head_close));
@@ -239,6 +248,7 @@ module snz_cxs_egress
   logic                   close_due;
   logic                   group_ok;
   logic                   start_ok;
+  logic                   form_ready;
   logic                   form_data;
   logic                   form_close;
   logic                   form;
@@ -250,26 +260,43 @@ module snz_cxs_egress
   assign group_ok   = !cont_r || grp_open_r || i_str_group_ready;
   assign start_ok   = !leave || grp_open_r || pkt_open_r;
 
-  assign form_data  = port_live && i_link_active && stream_ok && !close_due
-                      && run_legal && group_ok && start_ok;
+  assign form_ready = port_live && i_link_active && stream_ok && !close_due
+                      && group_ok && start_ok;
+  assign form_data  = form_ready && run_legal;
   assign form_close = port_live && close_due;
   assign form       = form_data || form_close;
 
-  // Pops of the run or of dropped slots
+  // ---------------------------------------------------------------------------
+  // Stream pop
+  // ---------------------------------------------------------------------------
+  // The pop is split into the run of a formed flit and the slots dropped
+  // without one. The drop part is zero whenever a flit can be formed, so the
+  // two are ORed, and each late run end selects only its own count.
+  logic [POP_W-1:0]       take_pop;
+  logic [POP_W-1:0]       drop_pop;
+
   always_comb begin
-    if (port_reset) begin
-      o_str_pop = '0;
-    end else if (form_data) begin
-      o_str_pop = run_len;
-    end else if (link_fall) begin
-      o_str_pop = i_str_count;
-    end else if (drop_r) begin
-      o_str_pop = lead_nonstart;
-    end else begin
-      o_str_pop = '0;
+    take_pop = '0;
+    for (int i = 0; i < CXS_SLOTS; i++) begin
+      take_pop = take_pop | ((form_ready && run_fit[i]) ? POP_W'(i + 1) : '0);
     end
   end
 
+  always_comb begin
+    if (link_fall) begin
+      drop_pop = i_str_count;
+    end else if (drop_r) begin
+      drop_pop = lead_nonstart;
+    end else begin
+      drop_pop = '0;
+    end
+  end
+
+  assign o_str_pop = port_reset ? '0 : (take_pop | drop_pop);
+
+  // ---------------------------------------------------------------------------
+  // Port state after the decision
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (port_reset) begin
       drop_r <= 1'b1;
@@ -299,68 +326,20 @@ module snz_cxs_egress
   end
 
   // ---------------------------------------------------------------------------
-  // Flit contents
-  // ---------------------------------------------------------------------------
-  logic [CXS_DATA_W-1:0]  flit_data;
-  logic [CXS_CNTL_W-1:0]  flit_cntl;
-  logic [PRCLTYPE_W-1:0]  flit_type;
-  logic                   flit_last;
-
-  // Unused slots and the words after a packet end are driven as zero
-  always_comb begin
-    for (int i = 0; i < CXS_SLOTS; i++) begin
-      for (int w = 0; w < WORDS_PER_SLOT; w++) begin
-        flit_data[i*SLOT_W+w*32+:32] =
-            (run_used[i] && !form_close
-             && !(head_end[i] && (END_PTR_W'(w) > i_str_slots[i].tag.end_ptr)))
-            ? i_str_slots[i].data[w*32+:32] : '0;
-      end
-    end
-  end
-
-  // CXSCNTL encode, starts and ends ranked in slot order
-  always_comb begin
-    int unsigned start_rank;
-    int unsigned end_rank;
-    flit_cntl  = '0;
-    start_rank = 0;
-    end_rank   = 0;
-    if (form_close) begin
-      flit_cntl[END_LSB]       = 1'b1;
-      flit_cntl[END_ERROR_LSB] = 1'b1;
-    end else begin
-      for (int i = 0; i < CXS_SLOTS; i++) begin
-        if (run_used[i] && head_start[i]) begin
-          flit_cntl[START_LSB+start_rank] = 1'b1;
-          flit_cntl[START_PTR_LSB+start_rank*SLOT_IDX_W+:SLOT_IDX_W] = SLOT_IDX_W'(i);
-          start_rank = start_rank + 1;
-        end
-        if (run_used[i] && head_close[i]) begin
-          flit_cntl[END_LSB+end_rank]       = 1'b1;
-          flit_cntl[END_ERROR_LSB+end_rank] = head_error[i] || head_cut[i];
-          flit_cntl[END_PTR_LSB+end_rank*WORD_IDX_W+:WORD_IDX_W] =
-              {SLOT_IDX_W'(i), head_cut[i] ? END_PTR_W'(WORDS_PER_SLOT - 1)
-                                           : i_str_slots[i].tag.end_ptr};
-          end_rank = end_rank + 1;
-        end
-      end
-    end
-  end
-
-  assign flit_type = form_close ? open_type_r : i_str_slots[0].tag.prcltype;
-  assign flit_last = form_close || run_group_end;
-
-  // ---------------------------------------------------------------------------
   // Formed flit stage
   // ---------------------------------------------------------------------------
+  // The stage keeps the head slots as shown and the run taken from them. The
+  // output stage gates the data and encodes CXSCNTL, so the run decision that
+  // drives the pop has few loads.
   logic                   s1_valid_r;
   logic                   s1_open_r;
   logic                   sent_open_r;
+  logic                   s1_load;
   logic                   out_load;
-  logic [CXS_DATA_W-1:0]  s1_data_r;
-  logic [CXS_CNTL_W-1:0]  s1_cntl_r;
+  slot_t [CXS_SLOTS-1:0]  s1_slot_r;
+  logic [CXS_SLOTS-1:0]   s1_used_r;
+  logic                   s1_close_r;
   logic [PRCLTYPE_W-1:0]  s1_type_r;
-  logic                   s1_last_r;
 
   // A bad check bit kills both stages, and their credits return to the
   // counter, so no flit leaves after the cycle in which the error is seen.
@@ -387,12 +366,85 @@ module snz_cxs_egress
     end
   end
 
+  // The stage loads in every clock that may form a flit, which needs none of
+  // the run decision. Its contents are read only behind s1_valid_r.
+  assign s1_load = port_live && (head_valid[0] || close_due);
+
   always_ff @(posedge i_clk) begin
-    if (form) begin
-      s1_data_r <= flit_data;
-      s1_cntl_r <= flit_cntl;
-      s1_type_r <= flit_type;
-      s1_last_r <= flit_last;
+    if (s1_load) begin
+      s1_slot_r  <= i_str_slots;
+      s1_used_r  <= form_close ? '0 : run_used;
+      s1_close_r <= form_close;
+      s1_type_r  <= form_close ? open_type_r : i_str_slots[0].tag.prcltype;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flit contents
+  // ---------------------------------------------------------------------------
+  logic [CXS_SLOTS-1:0]   flit_start;
+  logic [CXS_SLOTS-1:0]   flit_end;
+  logic [CXS_SLOTS-1:0]   flit_cut;
+  logic [CXS_SLOTS-1:0]   flit_close;
+  logic [CXS_DATA_W-1:0]  flit_data;
+  logic [CXS_CNTL_W-1:0]  flit_cntl;
+  logic                   flit_last;
+
+  always_comb begin
+    for (int i = 0; i < CXS_SLOTS; i++) begin
+      flit_start[i] = s1_used_r[i] && s1_slot_r[i].tag.pkt_start;
+      flit_end[i]   = s1_slot_r[i].tag.pkt_end;
+      flit_cut[i]   = s1_slot_r[i].tag.group_end && !flit_end[i];
+      flit_close[i] = s1_used_r[i] && (flit_end[i] || flit_cut[i]);
+    end
+  end
+
+  // Unused slots and the words after a packet end are driven as zero
+  always_comb begin
+    for (int i = 0; i < CXS_SLOTS; i++) begin
+      for (int w = 0; w < WORDS_PER_SLOT; w++) begin
+        flit_data[i*SLOT_W+w*32+:32] =
+            (s1_used_r[i]
+             && !(flit_end[i] && (END_PTR_W'(w) > s1_slot_r[i].tag.end_ptr)))
+            ? s1_slot_r[i].data[w*32+:32] : '0;
+      end
+    end
+  end
+
+  // CXSCNTL encode, starts and ends ranked in slot order
+  always_comb begin
+    int unsigned start_rank;
+    int unsigned end_rank;
+    flit_cntl  = '0;
+    start_rank = 0;
+    end_rank   = 0;
+    if (s1_close_r) begin
+      flit_cntl[END_LSB]       = 1'b1;
+      flit_cntl[END_ERROR_LSB] = 1'b1;
+    end else begin
+      for (int i = 0; i < CXS_SLOTS; i++) begin
+        if (flit_start[i]) begin
+          flit_cntl[START_LSB+start_rank] = 1'b1;
+          flit_cntl[START_PTR_LSB+start_rank*SLOT_IDX_W+:SLOT_IDX_W] = SLOT_IDX_W'(i);
+          start_rank = start_rank + 1;
+        end
+        if (flit_close[i]) begin
+          flit_cntl[END_LSB+end_rank]       = 1'b1;
+          flit_cntl[END_ERROR_LSB+end_rank] = s1_slot_r[i].tag.end_error || flit_cut[i];
+          flit_cntl[END_PTR_LSB+end_rank*WORD_IDX_W+:WORD_IDX_W] =
+              {SLOT_IDX_W'(i), flit_cut[i] ? END_PTR_W'(WORDS_PER_SLOT - 1)
+                                           : s1_slot_r[i].tag.end_ptr};
+          end_rank = end_rank + 1;
+        end
+      end
+    end
+  end
+
+  // A run holds a group end only in its last slot
+  always_comb begin
+    flit_last = s1_close_r;
+    for (int i = 0; i < CXS_SLOTS; i++) begin
+      flit_last = flit_last || (s1_used_r[i] && s1_slot_r[i].tag.group_end);
     end
   end
 
@@ -403,12 +455,12 @@ module snz_cxs_egress
   logic [CNTL_CHK_W*8-1:0]  cntl_pad;
   logic [CNTL_CHK_W-1:0]    cntl_chk;
 
-  assign cntl_pad = (CNTL_CHK_W * 8)'(s1_cntl_r);
+  assign cntl_pad = (CNTL_CHK_W * 8)'(flit_cntl);
   assign out_load = s1_valid_r && !check_error;
 
   always_comb begin
     for (int b = 0; b < DATA_CHK_W; b++) begin
-      data_chk[b] = ~^s1_data_r[b*8+:8];
+      data_chk[b] = ~^flit_data[b*8+:8];
     end
     for (int b = 0; b < CNTL_CHK_W; b++) begin
       cntl_chk[b] = ~^cntl_pad[b*8+:8];
@@ -437,14 +489,14 @@ module snz_cxs_egress
       o_cxslast        <= 1'b0;
       o_cxslastchk     <= 1'b1;
     end else if (out_load) begin
-      o_cxsdata        <= s1_data_r;
+      o_cxsdata        <= flit_data;
       o_cxsdatachk     <= data_chk;
-      o_cxscntl        <= s1_cntl_r;
+      o_cxscntl        <= flit_cntl;
       o_cxscntlchk     <= cntl_chk;
       o_cxsprcltype    <= s1_type_r;
       o_cxsprcltypechk <= ~^s1_type_r;
-      o_cxslast        <= s1_last_r;
-      o_cxslastchk     <= !s1_last_r;
+      o_cxslast        <= flit_last;
+      o_cxslastchk     <= !flit_last;
     end
   end
 
@@ -566,9 +618,9 @@ module snz_cxs_egress
   always_comb begin
     s1_starts     = '0;
     formed_starts = '0;
-    for (int n = 0; n < PKTS; n++) begin
-      s1_starts     = s1_starts + LOSS_W'(s1_cntl_r[START_LSB+n]);
-      formed_starts = formed_starts + LOSS_W'(flit_cntl[START_LSB+n]);
+    for (int i = 0; i < CXS_SLOTS; i++) begin
+      s1_starts     = s1_starts + LOSS_W'(flit_start[i]);
+      formed_starts = formed_starts + LOSS_W'(run_used[i] && head_start[i]);
     end
     if (check_error) begin
       lost = LOSS_W'(sent_open_r) + (s1_valid_r ? s1_starts : '0)
@@ -766,6 +818,10 @@ module snz_cxs_egress
 
   snz_cxs_egress_count_a :
   assert property (@(posedge i_clk) disable iff (port_reset) i_str_count <= POP_W'(CXS_SLOTS));
+
+  // The pop ORs its two parts, which needs the drop part to be zero here
+  snz_cxs_egress_pop_split_a :
+  assert property (@(posedge i_clk) disable iff (port_reset) form_ready |-> (drop_pop == '0));
 
   // The unpacker must keep a started continuous-data group flowing
   snz_cxs_egress_cont_flow_a :
