@@ -156,7 +156,10 @@ Output                  Units                    Valid   Reason
 ``o_str_pop``           cxs_egress to unpacker   750 ps  The pop is the ready of the unpacker's registered head window,
                                                          which is reloaded at the popped position in the same clock. A
                                                          registered pop would show a stale window for one clock and cost
-                                                         one clock of lane-to-egress latency.
+                                                         one clock of lane-to-egress latency. The egress decodes its run
+                                                         per slot, and each possible run end selects its own pop count,
+                                                         so only the type compare, the run decode and two levels of
+                                                         selection lie behind the head inputs.
 ``o_pay_ready``         link_tx to packer        667 ps  The ready goes only into the packer's output register and its
                                                          skid entry. A retry entry freed by an acknowledge is reused in
                                                          the clock the acknowledge arrives, which the 128-clock round
@@ -240,10 +243,12 @@ older RTL: the full small build (``make synth-small``) was made before the
 latest changes to the packer, the lane aligners and the BUILD register, and
 the small link manager run before its transmit retrain output was added. The
 small build's parameters were given with ``UNIT_PARAMS``, for example
-``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The first
-large egress run was made before the target became hierarchical. Runs of the same RTL can differ by a few tens of picoseconds,
-because ABC is given the clock period but not the port budgets, so a path
-near its budget can land on either side of it (the egress rows show this).
+``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The flat
+egress row was run by hand with the flow call of ``make synth-unit`` and
+``SYNTH_HIERARCHICAL=0``, into its own folder, because no target runs a unit
+flat. The flat and the hierarchical flow run different Yosys passes before
+mapping, and on the former egress RTL their results on one path were 54.7 ps
+apart (see below).
 
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
 Module               Build  Target                                      Worst     Total        Cells    Flops    Area      Macros  Time
@@ -254,11 +259,13 @@ Module               Build  Target                                      Worst   
 ``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``       106.0         0.0   155,149   15,421   19055.5       0   2352
                             ``UNIT_PARAMS="CXS_DATA_W 256
                             CXS_CNTL_W 14 QUEUE_SLOTS 80"``
-``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         47.8         0.0     5,534    1,208     857.2       0    186
-                            (flat)
-``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``         -6.9        -6.9     5,532    1,208     857.6       0     52
-``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        150.5         0.0     2,798      616     436.3       0     93
-                            with the small parameters
+``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``        143.2         0.0     4,476    1,200     780.0       0     88
+                            (hierarchical)
+``snz_cxs_egress``   Large  Flow of ``make synth-unit                      143.2         0.0     4,476    1,200     780.0       0     69
+                            UNIT=snz_cxs_egress``, flat
+                            (``SYNTH_HIERARCHICAL=0``)
+``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        143.3         0.0     2,537      616     413.5       0     68
+                            with the small parameters (hierarchical)
 ``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0   204,166   13,002   25438.1       0      -
                             timed by a short script (see below)
 ``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0   110,725    8,453   14157.8       0      -
@@ -356,12 +363,27 @@ terms added the large build gave 11.6 ps, and with the idle payload also
 cleared in the header stage -9.8 ps. The form kept blocks the take on every
 NAK, which removes two compares from the path (link layer chapter).
 
-The egress meets the clock in the small build. In the large build the flat
-run met it and the later hierarchical run of the same RTL missed it by
-6.9 ps, on one endpoint of the listed exception from ``i_str_slots`` through
-the run selection to ``o_str_pop`` (budget 750 ps). The worst register output
-has 141.4 ps of slack against the 250 ps unit budget, and register to register
-the egress has 940.4 ps.
+The egress meets the clock in both builds. Its worst paths are register
+outputs against the 250 ps unit budget (``o_state`` with 143.2 ps in the large
+build, ``o_quarantined`` with 143.3 ps in the small build). The listed
+exception from the head inputs through the run decode to ``o_str_pop`` has
+187.1 ps of slack against its 750 ps budget in the large build, in the
+hierarchical and the flat run alike, from ``i_str_slots`` (a CXSPRCLTYPE bit
+of slot 0). In the small build it has 244.2 ps from ``i_str_count``. Register
+to register the egress has 888.3 ps (large) and 1040.7 ps (small). The two
+large runs gave the same netlist, apart from the hierarchy attribute of the
+top module, and so did the two small runs.
+
+The former egress encoded the flit in the formation stage, so its run length
+and send decision also gated the data and CXSCNTL into the stage register, and
+its run was decoded as a chain over the slots. It met the exception by 47.8 ps
+in the flat run and missed it by 6.9 ps in the hierarchical run (5,534 and
+5,532 cells). In the hierarchical run the path had 12 cells, five of them
+buffers. The present form registers the head slots as shown, gates and
+encodes them in the output stage, decodes the run per slot and ORs the pop of
+the run with the pop of dropped slots (section 7.5.2). Its pop path has 7
+cells, and only the first, on the input, is a buffer. The pins and the pop
+are the same as before in every clock.
 
 The packer meets the clock in the large build with 55.5 ps. Its flow timing
 run (``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by
@@ -475,9 +497,6 @@ the end-of-flit flag, which the network forms last, now chooses between them.
 The conversion of the one-hot take to binary now runs beside the position
 network instead of after it, and the large build meets the clock with 55.5 ps
 (section 11.5).
-
-The egress of the large build misses its listed exception by
-6.9 ps in one of its two runs.
 
 The items below were not run, and no figure in this section stands for them.
 
@@ -594,7 +613,7 @@ because routing time and memory grow with the cell count. Each layout is one
 row of ``syn/pnr_plan.txt`` with the module, the tag of its folder and its
 parameters.
 
-The egress (5,534 cells) and the link manager (13,584 cells) are under the
+The egress (4,476 cells) and the link manager (13,584 cells) are under the
 limit and are laid out whole. The two link layers are laid out whole above it
 (43,400 and 50,020 cells), because most of each is the 2048-bit flit datapath,
 which no parameter reduces. Their only parameter, the retry depth, sets a
@@ -610,7 +629,7 @@ where section 11.5 has 111,841 cells from the RTL before its last change.
 =====================  ===========  ==============================  ===========  ==============================================
 Unit                   Size         Parameters                      Cells        Reason
 =====================  ===========  ==============================  ===========  ==============================================
-``snz_cxs_egress``     Whole        Defaults (large)                5,534        Under 40,000 cells
+``snz_cxs_egress``     Whole        Defaults (large)                4,476        Under 40,000 cells
 ``snz_link_mgr``       Whole        Defaults (large)                13,584       Under 40,000 cells
 ``snz_link_rx``        Whole        Defaults (large)                43,400       No parameter reduces the flit datapath
 ``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
@@ -689,14 +708,15 @@ Unit                Util.  Die          WC setup      WC hold       BC setup    
 ``snz_link_mgr``    42.0   70.1 x 70.1  +70.2 / 0.0   +54.3 / 0.0   +169.2 / 0.0  +26.7 / 0.0   0         0    120
 ==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
 
-The egress layout passes every check of section 11.9.1. Its worst setup path
-is the listed exception from ``i_str_slots`` to ``o_str_pop`` (+50.5 ps at
-``WC``), and its worst hold path is a registered CXS data output at ``BC``
-(+23.1 ps). The flow's repair found no setup or hold violation after clock
-tree synthesis or after global routing. Detailed routing took 30 of the 43
-minutes and left 1,328 violations after its first pass and none after its
-last. Utilization is the cell area over the core area after finishing,
-against 40 % at the floorplan.
+The egress layout passes every check of section 11.9.1. It was made on the
+former egress RTL (5,534 cells, section 11.5) and has not been repeated for
+the present one. Its worst setup path is the listed exception from
+``i_str_slots`` to ``o_str_pop`` (+50.5 ps at ``WC``), and its worst hold
+path is a registered CXS data output at ``BC`` (+23.1 ps). The flow's repair
+found no setup or hold violation after clock tree synthesis or after global
+routing. Detailed routing took 30 of the 43 minutes and left 1,328 violations
+after its first pass and none after its last. Utilization is the cell area
+over the core area after finishing, against 40 % at the floorplan.
 
 The link manager layout passes every check of section 11.9.1 in its second
 attempt, run with ``NUM_CORES=3`` on the RTL before the transmit retrain

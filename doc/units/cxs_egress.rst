@@ -11,10 +11,12 @@ forms CXS flits with CXSCNTL, CXSPRCLTYPE and CXSLAST, holds the CXS credits of
 the attached receiver and runs the transmit side of the activation handshake.
 
 The datapath is a two-stage pipeline. In the formation stage the port looks at
-the CXS_SLOTS head slots, decides how many of them make the next flit, pops
-them in the same clock and encodes CXSCNTL. The formed flit is registered, and
-the output stage then computes the check bits and drives every CXS pin from a
-flop. A slot that is at the stream head in clock ``t`` is on CXSDATA with
+the CXS_SLOTS head slots, decides how many of them make the next flit and pops
+them in the same clock. The head slots are registered as shown, together with
+the slots taken. The output stage then zeroes the unused slots and words,
+encodes CXSCNTL, computes the check bits and drives every CXS pin from a flop.
+The formation stage therefore holds only the run decision, which keeps the pop
+short. A slot that is at the stream head in clock ``t`` is on CXSDATA with
 CXSVALID in clock ``t + 2`` when the port is in RUN and holds a credit.
 
 A credit is taken from the counter when a flit is formed, not when it leaves,
@@ -70,6 +72,13 @@ Port                        Direction  Meaning
 never depends on a CXS input pin and never exceeds ``i_str_count``. It is the
 one output of the unit that does not leave from a register, and its budget is
 given in section 11.3.2. The head inputs come from registers in the unpacker.
+
+The pop is the OR of two parts. The run part is the length of the run of the
+flit formed in the clock, and each slot at which a legal run can end selects
+its own length, so the run is decoded per slot and not as a chain. The drop
+part is the whole head at a link down, or the slots ahead of the next packet
+start while the port drops. It is zero whenever a flit can be formed, which an
+assertion checks, so the two parts never overlap.
 
 7.5.3 Flit formation
 ====================
@@ -262,6 +271,8 @@ Assertion                              Property
 ``snz_cxs_egress_placement_a``         Every flit sent follows the CXS placement rules.
 ``snz_cxs_egress_pop_a``               A pop never exceeds the shown count.
 ``snz_cxs_egress_count_a``             The shown count never exceeds CXS_SLOTS.
+``snz_cxs_egress_pop_split_a``         The drop part of the pop is zero when a flit
+                                       can be formed.
 ``snz_cxs_egress_cont_flow_a``         A started continuous-data group is formed in
                                        every clock that has a credit.
 ``snz_cxs_egress_known_a``             Control outputs are never unknown.
