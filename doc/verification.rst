@@ -710,7 +710,9 @@ Step                       Parallel work
 ``scripts/run_top.sh``     Builds the top-level testbench once per build with ``-j $JOBS`` and
                            runs its tests ``JOBS`` at a time. Verilator writes into a fresh
                            folder, and only the generated files that differ are copied into
-                           the object folder, so make recompiles only what changed.
+                           the object folder, so make recompiles only what changed. Generated
+                           functions are split at 1,000 statements, so that the compile is
+                           shared among the make jobs.
 ``scripts/run_unit.sh``    Builds each unit testbench with ``-j $JOBS``.
 ``make coverage-report``   One job, which merges the data files of the test runs and reads
                            them.
@@ -725,6 +727,17 @@ The elaboration checks were shown to fail on planted faults in a scratch
 copy of the RTL of the small build: a latch (``always_latch``), a loop inside
 one module, a net with two drivers, and a loop through the ports of two
 modules. Each one stops ``make elab-small``.
+
+The top-level testbench is built with ``--output-split-cfuncs 1000``. With
+coverage on, Verilator registers every coverage point of a module in one
+start-up function, which in the large build holds about 15,500 calls, and g++
+at ``-O1`` takes time that grows faster than the length of a function.
+Verilator's default limit of 20,000 statements leaves that function whole.
+The lower limit also splits the long evaluation functions of the design.
+Seven runs of the large build (``bringup`` seeds 1 and 2, ``target1``,
+``target3``, ``mixed_len``, ``lane_skew`` and ``flit_errors_1e3``) gave the
+same logs, apart from run times, and byte-identical coverage data with the
+split as with Verilator's default split.
 
 The C++ of the top-level testbench is compiled with ``-O1``. One of its
 largest split files took 12 s of CPU time at ``-O0``, 20 s at ``-O1`` and 38

@@ -45,8 +45,11 @@ if [[ -n ${TOP_REFERENCE:-} && -d $TOP_REFERENCE && ! -e $dir/obj/Vtb_top.mk ]];
 fi
 [[ -s $dir/obj/groups.txt ]] && groups=$(cat "$dir/obj/groups.txt")
 
+# Coverage registers every point in one start-up function per module, and
+# g++ takes time that grows faster than its length (21 minutes of CPU time in
+# the large build). Functions are therefore split at 1,000 statements.
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      "${coverage[@]}" -CFLAGS -O1 -j "$groups" -GSMALL=$small \
+      "${coverage[@]}" --output-split-cfuncs 1000 -CFLAGS -O1 -j "$groups" -GSMALL=$small \
       -f rtl/snz_d2d.f -f dv/tb/files.f --top-module tb_top \
       -LDFLAGS -lz -Mdir "$dir/gen" -o tb_top >"$dir/build.log" 2>&1; then
   echo "FAIL top $build build" | tee "$result"
