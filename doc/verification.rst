@@ -735,13 +735,18 @@ at ``-O1`` takes time that grows faster than the length of a function.
 Verilator's default limit of 20,000 statements leaves that function whole.
 The lower limit also splits the long evaluation functions of the design.
 Seven runs of the large build (``bringup`` seeds 1 and 2, ``target1``,
-``target3``, ``mixed_len``, ``lane_skew`` and ``flit_errors_1e3``) gave the
-same logs, apart from run times, and byte-identical coverage data with the
-split as with Verilator's default split.
+``target3``, ``mixed_len``, ``lane_skew`` and ``flit_errors_1e3``) and four of
+the small build (``bringup``, ``target1``, ``apb_regs`` and ``mixed_len`` seed
+2) gave the same logs, apart from run times, and byte-identical coverage data
+with the split and the compiler flags below as with Verilator's default split
+and ``-O1`` throughout.
 
-The C++ of the top-level testbench is compiled with ``-O1``. One of its
-largest split files took 12 s of CPU time at ``-O0``, 20 s at ``-O1`` and 38
-s at ``-O2``.
+The C++ of the top-level testbench is compiled with ``-O1``, except for the
+files that Verilator marks as run once at start-up (the ``Slow`` files), which
+are compiled with ``-O0``, the default of Verilator's makefile. The flags are
+passed to make as ``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL``, because a
+flag given with ``-CFLAGS`` would override them. One of the largest split
+files took 12 s of CPU time at ``-O0``, 20 s at ``-O1`` and 38 s at ``-O2``.
 
 The elaboration checks, the C++ compile and one top-level mutant were timed
 as CPU time, because the shared machine they ran on carried a load average

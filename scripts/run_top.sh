@@ -49,7 +49,7 @@ fi
 # g++ takes time that grows faster than its length (21 minutes of CPU time in
 # the large build). Functions are therefore split at 1,000 statements.
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      "${coverage[@]}" --output-split-cfuncs 1000 -CFLAGS -O1 -j "$groups" -GSMALL=$small \
+      "${coverage[@]}" --output-split-cfuncs 1000 -j "$groups" -GSMALL=$small \
       -f rtl/snz_d2d.f -f dv/tb/files.f --top-module tb_top \
       -LDFLAGS -lz -Mdir "$dir/gen" -o tb_top >"$dir/build.log" 2>&1; then
   echo "FAIL top $build build" | tee "$result"
@@ -68,7 +68,10 @@ done
 echo "$changed generated files changed" >>"$dir/build.log"
 echo "$groups" >"$dir/obj/groups.txt"
 
-if ! make -C "$dir/obj" -f Vtb_top.mk -j "$jobs" >>"$dir/build.log" 2>&1; then
+# Code run once at start-up (the Slow files) is compiled without
+# optimization, as in Verilator's own makefile, and everything else at -O1
+if ! make -C "$dir/obj" -f Vtb_top.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+      >>"$dir/build.log" 2>&1; then
   echo "FAIL top $build build" | tee "$result"
   tail -20 "$dir/build.log"
   exit 0
