@@ -18,8 +18,6 @@ BUILDS     := large small
 SMALL_large := 0
 SMALL_small := 1
 
-VFLAGS     := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              -CFLAGS -O1 -j $(JOBS) --x-assign unique --x-initial unique
 VLINT      := rtl/lint/waivers.vlt
 
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link
