@@ -25,6 +25,15 @@ Because a group holds at most 32 slots and becomes eligible only when whole
 and fully credited, a port never holds the packer while it waits for credit
 or for its upstream.
 
+A port is served in turns. Each turn is given exactly one quantum, the value
+of the port's ``quantum`` field (section 6.2) when the turn begins, and that
+value is added to the deficit of the port under the rules of section
+7.2.3.1. A turn begins in the clock in which the packer chooses the payload
+that carries its first slot. On the lanes a turn is a run of consecutive
+payload slots of one stream in the data flits, which may continue over
+several flits and ends at a group end. Two turns of one port follow each
+other directly only when no other port has an eligible group.
+
 4.2 Remote credit pools
 =======================
 
