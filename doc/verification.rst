@@ -546,6 +546,22 @@ review_dead_direction       Every lane of one direction stuck at 1 under traffic
                             one retrain, RETRAINS up by one, no link down, empty
                             lane maps, BAD_FLIT_RUNS up by at most one at the
                             receiver, and nothing lost or duplicated
+review_quantum_write        One-flit groups (4 slots large, 2 small) on every port   large, small
+                            under saturation, quanta of 44 to 64 (large) or 24 to
+                            48 slots (small), and 60 QUANTUM writes at random
+                            clocks that move each quantum by at least 8 slots.
+                            Every run of one stream on the lanes is held to the
+                            deficit rules of section 7.2.3.1 with a quantum that
+                            section 6.2 allows for the clock in which its turn
+                            began, and the deficit is carried between turns, so
+                            no turn is sized by one quantum and charged with
+                            another. The turn start is bracketed from the lane
+                            times of its flit and of the third flit before it,
+                            and a run counts as one turn ending on its deficit
+                            when the ingress arrivals and the far freed counts
+                            show that its port could have gone on and another
+                            port could have taken the next turn. At least 90
+                            percent of the turns must be of this kind
 ==========================  =======================================================  ============
 
 12.3.5 Seed regression

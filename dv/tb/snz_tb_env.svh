@@ -11,6 +11,10 @@ class snz_tb_apb;
   string                name;
   int unsigned          timeout = 256;
 
+  // Core clocks of the last access: PSEL driven high, PREADY sampled
+  longint               select_cycle;
+  longint               ready_cycle;
+
   function new(virtual snz_tb_apb_if v, string apb_name);
     vif  = v;
     name = apb_name;
@@ -31,6 +35,7 @@ class snz_tb_apb;
               output bit [31:0] rdata, output bit slverr, output bit done,
               input bit [3:0] strb = 4'hF);
     @(negedge vif.pclk);
+    select_cycle = snz_tb_cycle;
     vif.psel    = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite  = write;
@@ -46,6 +51,7 @@ class snz_tb_apb;
     for (int i = 0; i < int'(timeout); i++) begin
       @(posedge vif.pclk);
       if (vif.pready) begin
+        ready_cycle = snz_tb_cycle;
         rdata  = vif.prdata;
         slverr = vif.pslverr;
         done   = 1'b1;

@@ -125,6 +125,7 @@ class snz_tb_lane_monitor;
   virtual snz_tb_die_if dif;
   snz_tb_lane_monitor   partner;
   snz_tb_model          model;
+  snz_tb_turn_check     turns;
   string                name;
   int unsigned          die;
 
@@ -607,6 +608,7 @@ class snz_tb_lane_monitor;
       data_new++;
       slots_new += f.slot_count;
       unpack_slots(f);
+      if (turns != null) turns.flit(f, window_time);
     end else if (behind >= 1 && behind <= cfg.retry_depth) begin
       replays++;
       if (f.slot_count == 14 && one_stream(f)) replay_bursts++;

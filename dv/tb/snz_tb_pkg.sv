@@ -254,9 +254,11 @@ package snz_tb_pkg;
   endclass
 
   typedef class snz_tb_model;
+  typedef class snz_tb_turn_check;
 
   `include "snz_tb_cxs.svh"
   `include "snz_tb_flit.svh"
+  `include "snz_tb_turns.svh"
   `include "snz_tb_model.svh"
   `include "snz_tb_cov.svh"
   `include "snz_tb_env.svh"

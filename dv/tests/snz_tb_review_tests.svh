@@ -752,6 +752,101 @@ class snz_tb_review_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Quantum writes under saturation
+  // ---------------------------------------------------------------------------
+  // Every group is one packet that fills one CXS flit (4 slots in the large
+  // build, 2 in the small build), and the lanes are lengthened so that the
+  // retry window, not the CXS ports, limits the flit rate. Quanta of 44 to
+  // 64 (large) and 24 to 48 slots (small) keep every turn well inside the
+  // ingress queue, so no port outruns its queue inside a burst of the retry
+  // window and a turn ends on its deficit, which the checker confirms from
+  // the ingress arrivals and the far freed counts. QUANTUM is written 60
+  // times at random clocks, each quantum moving by at least 8 slots so that
+  // the old and the new value never give the same turn.
+  static task review_quantum_write(snz_tb_env env);
+    snz_tb_turn_check check;
+    int unsigned      group_bytes;
+    int unsigned      low;
+    int unsigned      high;
+    int unsigned      writes;
+    bit [31:0]        value;
+    string            label;
+    label       = "review_quantum_write";
+    group_bytes = env.cfg.is_small ? 32 : 64;
+    low         = env.cfg.is_small ? 24 : 44;
+    high        = env.cfg.is_small ? 48 : 64;
+    writes      = 60;
+    for (int d = 0; d < 2; d++) begin
+      for (int l = 0; l < env.cfg.phys_lanes; l++) env.pif[d].delay_bits[l] += 32 * env.phy_delay;
+    end
+    env.bring_up();
+
+    value = '0;
+    for (int p = 0; p < env.cfg.ports; p++) value[8*p+:8] = 8'(env.rng.range(low, high));
+    env.write_reg(0, QUANTUM, value);
+    check      = new(env.cfg, env.lmon[0], env.lmon[1]);
+    check.name = label;
+    env.lmon[0].turns = check;
+    check.next = env.imon[0][0].sink;
+    for (int p = 0; p < env.cfg.ports; p++) env.imon[0][p].sink = check;
+    check.start(value);
+    fork
+      check.run();
+    join_none
+
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      env.drv[0][p].len_min        = group_bytes;
+      env.drv[0][p].len_max        = group_bytes;
+      env.drv[0][p].group_pkts_max = 1;
+      env.drv[0][p].gap_pct        = 0;
+      env.drv[0][p].pkt_limit      = 64'd1_000_000_000;
+    end
+    env.model.last_progress = snz_tb_cycle;
+    idle_clocks(env, 4000);
+    check.judging = 1'b1;
+    idle_clocks(env, 2000);
+
+    for (int k = 0; k < int'(writes); k++) begin
+      env.clocks(env.rng.range(0, 400));
+      for (int p = 0; p < env.cfg.ports; p++) begin
+        int unsigned old_value;
+        int unsigned new_value;
+        old_value = value[8*p+:8];
+        do begin
+          new_value = env.rng.range(low, high);
+        end while (new_value + 8 > old_value && old_value + 8 > new_value);
+        value[8*p+:8] = 8'(new_value);
+      end
+      check.write_begin(value);
+      env.write_reg(0, QUANTUM, value);
+      check.write_end(env.apb[0].select_cycle, env.apb[0].ready_cycle);
+      env.model.last_progress = snz_tb_cycle;
+    end
+    idle_clocks(env, 3000);
+    check.judging = 1'b0;
+    check.report(writes);
+
+    // The stimulus must have kept the turns checkable
+    snz_tb_log::check(check.turns >= 200, $sformatf("%s: only %0d turns checked", label, check.turns));
+    snz_tb_log::check(check.exact * 10 >= check.turns * 9,
+                      $sformatf("%s: only %0d of %0d turns certain to be one turn ending on its deficit", label,
+                                check.exact, check.turns));
+    snz_tb_log::check(check.new_quantum >= writes,
+                      $sformatf("%s: only %0d turns held to the value of a completed write after %0d writes",
+                                label, check.new_quantum, writes));
+    for (int p = 0; p < env.cfg.ports; p++) begin
+      snz_tb_log::check(check.wire_slots[p] <= check.ingress_slots[p],
+                        $sformatf("%s: stream %0d has %0d slots on the lanes and %0d at the ingress", label, p,
+                                  check.wire_slots[p], check.ingress_slots[p]));
+    end
+
+    env.lmon[0].turns = null;
+    env.stop_traffic();
+    env.drain(600000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
@@ -764,6 +859,7 @@ class snz_tb_review_tests;
       "review_retrain_replay_drain": review_retrain_replay_drain(env);
       "review_retrain_first_active": review_retrain_first_active(env);
       "review_quantum_shares":       review_quantum_shares(env);
+      "review_quantum_write":        review_quantum_write(env);
       default: found = 1'b0;
     endcase
   endtask
