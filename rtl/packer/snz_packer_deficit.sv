@@ -61,14 +61,22 @@ module snz_packer_deficit
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  // The deficit of the last clock is registered with its thermometers for no,
-  // one and two quanta added. The decisions of the last clock (the take, the
-  // quantum of a fresh turn and the forfeit) land in small registers and
-  // are applied by selects in the next clock, so the late take never reaches
-  // an adder or a wide register.
+  // The deficit of the last clock is registered with its thermometers for the
+  // sums that the next clock can need. The decisions of the last clock (the
+  // take, whether the port began a fresh turn and the forfeit) land in small
+  // registers and are applied by selects in the next clock, so the late take
+  // never reaches an adder or a wide register.
+  //
+  // A fresh turn is decided on thermometers built in the clock before it, so
+  // quantum_r keeps the quantum they were built with, and the level of the
+  // turn adds that value. A held turn after a fresh one and a fresh turn
+  // then read the level plus different quanta, so each has its own
+  // thermometer.
+  logic        [  QUANTUM_W-1:0] quantum_r;
   logic signed [      SUM_W-1:0] level_r;
-  logic signed [      SUM_W-1:0] level_plus_one_r;
+  logic signed [      SUM_W-1:0] level_added_r;
   logic        [     BASE_N-1:0] level_above_r;
+  logic        [     BASE_N-1:0] added_above_r;
   logic        [     BASE_N-1:0] plus_one_above_r;
   logic        [     BASE_N-1:0] plus_two_above_r;
   logic        [PAYLOAD_SLOTS:0] quantum_above_r;
@@ -86,27 +94,29 @@ module snz_packer_deficit
   logic                          keep_plus_n_r;
   logic                          forfeit_n_r;
 
-  // The take of the last clock has one copy per thermometer it shifts. The
-  // copy for the level plus one quantum is reset by i_rst_n alone, which is
-  // safe because the take is zero while the link is down, and the copy for
-  // two quanta is inverted. Both differences keep synthesis from merging the
-  // copies with spent_r.
+  // The take of the last clock has one copy per pair of thermometers it
+  // shifts. The copy for the two level plus one quantum thermometers is reset
+  // by i_rst_n alone, which is safe because the take is zero while the link
+  // is down, and the copy for two quanta is inverted. Both differences keep
+  // synthesis from merging the copies with spent_r.
   logic        [PAYLOAD_SLOTS:0] spent_one_r;
   logic        [PAYLOAD_SLOTS:0] spent_two_n_r;
 
   // ---------------------------------------------------------------------------
   // Deficit above each offset
   // ---------------------------------------------------------------------------
-  // The base is the last level, with the quantum added when the port began a
-  // fresh turn in the last clock. A fresh turn in this clock reads the base plus
-  // one quantum, and a forfeit in the last clock clears the base and its take.
-  // The fresh flag selects last, so it drives one multiplexer.
+  // A held turn reads the last level, with the quantum of the last clock's
+  // fresh turn added when there was one. A fresh turn reads the base plus the
+  // quantum in quantum_r, and after a forfeit that quantum alone. Every
+  // thermometer is shifted by the take of the last clock. The fresh flag
+  // selects last, so it drives one multiplexer.
   logic [PAYLOAD_SLOTS:0] held_level;
   logic [PAYLOAD_SLOTS:0] held_plus;
   logic [PAYLOAD_SLOTS:0] fresh_level;
   logic [PAYLOAD_SLOTS:0] fresh_plus;
   logic [PAYLOAD_SLOTS:0] fresh_forfeit;
   logic [PAYLOAD_SLOTS:0] level_shifted;
+  logic [PAYLOAD_SLOTS:0] added_shifted;
   logic [PAYLOAD_SLOTS:0] plus_one_shifted;
   logic [PAYLOAD_SLOTS:0] plus_two_shifted;
   logic [PAYLOAD_SLOTS:0] held_above;
@@ -114,6 +124,7 @@ module snz_packer_deficit
   logic [PAYLOAD_SLOTS:0] start_above;
 
   assign level_shifted    = above_after(level_above_r, spent_r);
+  assign added_shifted    = above_after(added_above_r, spent_one_r);
   assign plus_one_shifted = above_after(plus_one_above_r, spent_one_r);
   assign plus_two_shifted = above_after(plus_two_above_r, ~spent_two_n_r);
 
@@ -122,7 +133,7 @@ module snz_packer_deficit
   assign fresh_level      = {(PAYLOAD_SLOTS + 1) {!keep_level_n_r}};
   assign fresh_plus       = {(PAYLOAD_SLOTS + 1) {!keep_plus_n_r}};
   assign fresh_forfeit    = {(PAYLOAD_SLOTS + 1) {!forfeit_n_r}};
-  assign held_above       = (held_level & level_shifted) | (held_plus & plus_one_shifted);
+  assign held_above       = (held_level & level_shifted) | (held_plus & added_shifted);
   assign fresh_above      = (fresh_level & plus_one_shifted) | (fresh_plus & plus_two_shifted)
                             | (fresh_forfeit & quantum_above_r);
   assign start_above      = i_fresh ? fresh_above : held_above;
@@ -134,21 +145,28 @@ module snz_packer_deficit
   // A port that ends its turn keeps a negative deficit and forfeits a positive
   // one, so a port without eligible data cannot save up a burst. A port that
   // ends its turn took exactly its limit, so the check does not wait for the
-  // take.
+  // take. The two quanta of the sum for two fresh turns in a row are added
+  // beside the deficit, so that sum has the depth of the others.
+  logic signed [ SUM_W-1:0] charge;
   logic signed [ SUM_W-1:0] quantum;
+  logic signed [ SUM_W-1:0] quantum_pair;
   logic signed [ SUM_W-1:0] spent;
   logic signed [ SUM_W-1:0] deficit;
+  logic signed [ SUM_W-1:0] deficit_added;
   logic signed [ SUM_W-1:0] deficit_plus_one;
   logic signed [ SUM_W-1:0] deficit_plus_two;
   logic                     added;
   logic                     forfeit;
   logic        [BASE_N-1:0] quantum_above;
 
+  assign charge           = $signed({{(SUM_W - QUANTUM_W) {1'b0}}, quantum_r});
   assign quantum          = $signed({{(SUM_W - QUANTUM_W) {1'b0}}, i_quantum});
+  assign quantum_pair     = charge + quantum;
   assign spent            = $signed({{(SUM_W - TAKE_W) {1'b0}}, onehot_count(spent_r)});
-  assign deficit          = forfeit_r ? '0 : (added_r ? level_plus_one_r : level_r) - spent;
+  assign deficit          = forfeit_r ? '0 : (added_r ? level_added_r : level_r) - spent;
+  assign deficit_added    = deficit + charge;
   assign deficit_plus_one = deficit + quantum;
-  assign deficit_plus_two = deficit + (quantum <<< 1);
+  assign deficit_plus_two = deficit + quantum_pair;
   assign quantum_above    = above_th(quantum);
   assign added            = i_active && i_fresh;
   assign forfeit          = i_done && (|(i_stop & start_above));
@@ -165,9 +183,18 @@ module snz_packer_deficit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      quantum_r <= '0;
+    end else begin
+      quantum_r <= i_quantum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       level_r          <= '0;
-      level_plus_one_r <= '0;
+      level_added_r    <= '0;
       level_above_r    <= '0;
+      added_above_r    <= '0;
       plus_one_above_r <= '0;
       plus_two_above_r <= '0;
       quantum_above_r  <= '0;
@@ -181,10 +208,11 @@ module snz_packer_deficit
       forfeit_n_r      <= 1'b1;
     end else if (!i_link_active) begin
       level_r          <= '0;
-      level_plus_one_r <= quantum;
+      level_added_r    <= charge;
       level_above_r    <= '0;
+      added_above_r    <= above_th(charge);
       plus_one_above_r <= quantum_above;
-      plus_two_above_r <= above_th(quantum <<< 1);
+      plus_two_above_r <= above_th(quantum_pair);
       quantum_above_r  <= quantum_above[PAYLOAD_SLOTS:0];
       spent_r          <= TAKE_ONE;
       added_r          <= 1'b0;
@@ -196,8 +224,9 @@ module snz_packer_deficit
       forfeit_n_r      <= 1'b1;
     end else begin
       level_r          <= deficit;
-      level_plus_one_r <= deficit_plus_one;
+      level_added_r    <= deficit_added;
       level_above_r    <= above_th(deficit);
+      added_above_r    <= above_th(deficit_added);
       plus_one_above_r <= above_th(deficit_plus_one);
       plus_two_above_r <= above_th(deficit_plus_two);
       quantum_above_r  <= quantum_above[PAYLOAD_SLOTS:0];
@@ -216,6 +245,8 @@ module snz_packer_deficit
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  localparam int unsigned OFFSET_N = PAYLOAD_SLOTS + 1;
+
   snz_deficit_base_th_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_link_active |-> (level_above_r == above_th(
@@ -223,15 +254,25 @@ module snz_packer_deficit
   )));
 
   snz_deficit_quanta_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_active && $stable(
-      i_quantum
-  ) |-> (level_plus_one_r == level_r + quantum)
-        && (plus_one_above_r == above_th(level_r + quantum))
-        && (plus_two_above_r == above_th(level_r + (quantum <<< 1))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (level_added_r == level_r + $past(charge))
+        && (added_above_r == above_th(level_added_r))
+        && (plus_one_above_r == above_th(level_r + charge))
+        && (plus_two_above_r == above_th(level_added_r + charge))
+        && (quantum_above_r == OFFSET_N'(above_th(charge))));
 
   snz_deficit_in_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deficit <= LIMIT) && (deficit >= -LIMIT));
+
+  snz_deficit_turn_above_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_above == OFFSET_N'(above_th(deficit + (i_fresh ? charge : '0))));
+
+  snz_deficit_fresh_charge_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    added && !forfeit |=>
+        ($past(start_above) == OFFSET_N'(above_th(deficit + SUM_W'($past(i_take))))));
 
   snz_deficit_select_copy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
