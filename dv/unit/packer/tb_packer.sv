@@ -110,7 +110,7 @@ module tb_packer;
         q_grp_len[p][k]   <= (length != 0) ? GROUP_LEN_W'(length) : GROUP_LEN_W'($urandom);
       end
       q_count[p]     <= COUNT_W'(size);
-      quantum[p]     <= QUANTUM_W'(env.cfg.quantum[p]);
+      quantum[p]     <= QUANTUM_W'(env.quantum[p]);
     end
     for (int s = 0; s < MAX_STREAMS; s++) begin
       far_pool[s]  <= FREED_W'(env.cfg.pool[s]);
@@ -264,6 +264,20 @@ module tb_packer;
       foreach (cfg.pool[s]) cfg.pool[s] = 32 + ($urandom % (POOL_SLOTS - 31));
       run(cfg);
     end
+
+    // Quanta rewritten at random clocks under the traffic of the fairness
+    // scenario, then shares measured at the quanta of that scenario
+    cfg               = saturated("quantum_writes", 1, 32, 1, 32);
+    cfg.cycles        = 24000;
+    cfg.rewrite_until = 8000;
+    cfg.warmup        = 9000;
+    cfg.push_max      = PAYLOAD_SLOTS;
+    cfg.measure_fair  = 1'b1;
+    cfg.quantum[0]    = 16;
+    cfg.quantum[1]    = 48;
+    cfg.quantum[2]    = 32;
+    cfg.quantum[3]    = 64;
+    run(cfg);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_packer: %0d scenarios failed", failed);

@@ -32,6 +32,8 @@ package tb_packer_pkg;
     int unsigned init_lead      = 2;
     bit          arrive_down    = 1'b0;
     int unsigned quantum[MAX_STREAMS];
+    int unsigned rewrite_until  = 0;
+    int unsigned rewrite_gap    = 40;
     bit          link_flaps     = 1'b0;
     bit          measure_fill   = 1'b0;
     real         fill_min       = 0.0;
@@ -215,6 +217,8 @@ package tb_packer_pkg;
     bit           far_valid;
     int unsigned  far_freed[MAX_STREAMS];
     int unsigned  down_timer;
+    int unsigned  quantum[MAX_STREAMS];
+    int unsigned  rewrite_timer;
 
     // Measurements
     longint       flit_cycles;
@@ -254,11 +258,13 @@ package tb_packer_pkg;
       pay_ready   = 1'b0;
       far_valid   = 1'b0;
       down_timer  = cfg.down_clocks;
+      quantum     = cfg.quantum;
       flit_cycles = 0;
       full_flits  = 0;
       data_flits  = 0;
       probe_cycle   = -1;
       probe_latency = -1;
+      rewrite_timer = 0;
       for (int p = 0; p < MAX_STREAMS; p++) begin
         ports[p].clear();
         in_flight[p].delete();
@@ -446,6 +452,21 @@ package tb_packer_pkg;
         end else begin
           ports[p].close_group();
         end
+      end
+
+      // Quanta rewritten at random clocks, a quarter of them to 0 to 3, then
+      // set back to those of the scenario
+      if (cycle < cfg.rewrite_until) begin
+        if (rewrite_timer == 0) begin
+          for (int p = 0; p < num_ports; p++) begin
+            quantum[p] = (($urandom % 4) == 0) ? $urandom % 4 : 1 + ($urandom % 255);
+          end
+          rewrite_timer = $urandom % (cfg.rewrite_gap + 1);
+        end else begin
+          rewrite_timer--;
+        end
+      end else begin
+        quantum = cfg.quantum;
       end
 
       // Link layer readiness, on flit cycles only in the small build
