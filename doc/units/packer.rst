@@ -165,18 +165,57 @@ the credit, and freed counts are ignored while the link is inactive.
 7.2.3.4 Deficits
 ----------------
 
+A fresh turn is decided in the clock in which it begins, on thermometers built
+in the clock before. The quantum of a fresh turn is therefore the value of
+``i_quantum`` in the clock before the turn begins, and exactly that value is
+added to the deficit of the turn, so a turn is decided on and charged one
+quantum. The value is kept for that clock in ``quantum_r``. A value that first
+appears on ``i_quantum`` in clock *c* is used by the fresh turns that begin in
+clock *c* + 1 and later, and a turn in progress keeps the quantum it began
+with.
+
 The deficit of the last clock (its level) is registered together with
-thermometers over offsets 0 to 28 of the level and of the level plus one and
-two quanta. The late decisions of a clock land only in small registers: the
-take, whether the port began a fresh turn and whether it forfeited. In the
-next clock these select one of the thermometers and shift it by the take, so
-the deficit above each group start offset is a select of registers, for a
-continuing turn and for a fresh turn alike. The selects are driven by decoded
-copies of the fresh turn and forfeit flags, one set for a held turn and an
-inverted set for a fresh turn, and each thermometer is shifted by its own copy
-of the take, so the load of these flags is spread over several flops. The new
-level is formed from registers only, by subtracting the take and adding the
-quantum ahead of the thermometers. A changed quantum takes effect one clock later.
+``level_added_r``, the level plus the quantum of a fresh turn begun in that
+clock, and with the five thermometers given in the table below. They cover
+offsets 0 to 28, and each is shifted by the take of the last clock, except the
+thermometer of the quantum alone, which is read only after a forfeit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Thermometer
+     - Value
+     - Read by
+   * - ``level_above_r``
+     - Level
+     - A held turn, when the last clock began no fresh turn
+   * - ``added_above_r``
+     - Level plus the quantum of the fresh turn begun in the last clock
+     - A held turn that began as a fresh turn in the last clock
+   * - ``plus_one_above_r``
+     - Level plus the quantum of a fresh turn in this clock
+     - A fresh turn, when the last clock began no fresh turn and forfeited
+       nothing
+   * - ``plus_two_above_r``
+     - Level plus both of these quanta
+     - A fresh turn, when the last clock began a fresh turn that ended there
+       without a forfeit
+   * - ``quantum_above_r``
+     - Quantum of a fresh turn in this clock (offsets 0 to 14)
+     - A fresh turn after a forfeit
+
+The late decisions of a clock land only in small registers: the take, whether
+the port began a fresh turn and whether it forfeited. In the next clock these
+select one of the thermometers and shift it by the take, so the deficit above
+each group start offset is a select of registers, for a continuing turn and
+for a fresh turn alike. The selects are driven by decoded copies of the fresh
+turn and forfeit flags, one set for a held turn and an inverted set for a
+fresh turn. The take has three copies, which shift the level, the two
+thermometers of the level plus one quantum, and (inverted) the level plus two
+quanta, so the load of the flags and of the take is spread over several flops.
+The new level and the four sums are formed from registers and ``i_quantum``
+alone. The two quanta of the sum for two fresh turns in a row are added while
+the level is formed, so no sum is deeper than a subtraction and one addition.
 
 7.2.3.5 Pipeline and handshake
 ------------------------------
@@ -227,22 +266,28 @@ The state of the unit is listed below. Every control register is reset by
      - 4, 15 one-hot, 15
      - Take in flight of port ``p``, driven on ``o_q_take[p]``, its one-hot
        copy and the inverse of that copy
-   * - ``level_r``, ``level_plus_one_r`` (per port)
+   * - ``quantum_r`` (per port)
+     - 8
+     - ``i_quantum`` of the last clock, the quantum of a fresh turn in this clock
+   * - ``level_r``, ``level_added_r`` (per port)
      - 11 each, signed
-     - Deficit of the last clock, and the same plus one quantum
-   * - ``level_above_r``, ``plus_one_above_r``, ``plus_two_above_r`` (per port)
+     - Deficit of the last clock, and the same plus the quantum of the fresh
+       turn begun in that clock
+   * - ``level_above_r``, ``added_above_r``, ``plus_one_above_r``,
+       ``plus_two_above_r`` (per port)
      - 29 each
-     - Thermometers of the level and of the level plus one and two quanta
+     - Deficit thermometers (section 7.2.3.4)
    * - ``quantum_above_r`` (per port)
      - 15
-     - Thermometer of the quantum, read after a forfeit
+     - Thermometer of the quantum of a fresh turn in this clock, read after a
+       forfeit
    * - ``spent_r`` (per port)
      - 15, one-hot
      - Take of the last clock, still to be subtracted from the level
    * - ``spent_one_r``, ``spent_two_n_r`` (per port)
      - 15, 15
-     - Copies of ``spent_r`` that shift the thermometers of the level plus one
-       and (inverted) plus two quanta
+     - Copies of ``spent_r`` that shift the two thermometers of the level plus
+       one quantum and (inverted) the thermometer of the level plus two quanta
    * - ``added_r``, ``forfeit_r`` (per port)
      - 1, 1
      - The port began a fresh turn in the last clock, or forfeited its deficit
@@ -326,7 +371,14 @@ The concurrent assertions below are placed at the end of the modules.
    * - ``snz_credit_no_take_idle_a``
      - No take while the link is inactive
    * - ``snz_deficit_base_th_a``, ``snz_deficit_quanta_a``
-     - The thermometers and the quantum sum kept beside the level match the level
+     - The thermometers and the sum kept beside the level match the level,
+       ``quantum_r`` and the quantum it held in the clock before
+   * - ``snz_deficit_turn_above_a``
+     - The thermometer that the run limit reads is that of the deficit, plus
+       ``quantum_r`` for a fresh turn
+   * - ``snz_deficit_fresh_charge_a``
+     - After a fresh turn that forfeits nothing, the deficit plus the take of
+       the turn has the thermometer that the turn was decided on
    * - ``snz_deficit_select_copy_a``, ``snz_deficit_spent_copy_a``
      - The select copies match ``added_r`` and ``forfeit_r``, and the take
        copies match ``spent_r``
@@ -391,6 +443,11 @@ The testbench runs the scenarios below in each build. The small build raises
    * - ``random_0`` to ``random_3``
      - Random arrival, readiness, returns, quanta, pools and link flaps
      - None
+   * - ``quantum_writes``
+     - Traffic of ``fairness``, every quantum rewritten at random clocks 0 to
+       40 apart for 8,000 clocks (a quarter of the values 0 to 3, the rest 1
+       to 255), then set back
+     - Shares within tolerance from clock 9,000
 
 The fill measured with seed 1 is given below.
 
