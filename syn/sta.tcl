@@ -4,7 +4,13 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+
+# The whole large build is timed from its linked Verilog netlist
+set design_file 1_synth.odb
+if {[info exists ::env(SNZ_NETLIST)]} {
+  set design_file $::env(SNZ_NETLIST)
+}
+load_design $design_file 1_synth.sdc
 
 set out_dir   $::env(SNZ_REPORT_DIR)
 set corner    WC
@@ -70,10 +76,23 @@ proc snz_worst {corner from to} {
   return none
 }
 
-set reg_wns [snz_worst $corner [all_registers -clock_pins] [all_registers -data_pins]]
-set in_wns  [snz_worst $corner [all_inputs -no_clocks] [all_registers -data_pins]]
-set out_wns [snz_worst $corner [all_registers -clock_pins] [all_outputs]]
-set thru_wns [snz_worst $corner [all_inputs -no_clocks] [all_outputs]]
+# Each of these queries searches the whole netlist again, which takes hours
+# on the linked large build, so that run leaves them out.
+set kinds 1
+if {[info exists ::env(SNZ_STA_KINDS)]} {
+  set kinds $::env(SNZ_STA_KINDS)
+}
+if {$kinds} {
+  set reg_wns  [snz_worst $corner [all_registers -clock_pins] [all_registers -data_pins]]
+  set in_wns   [snz_worst $corner [all_inputs -no_clocks] [all_registers -data_pins]]
+  set out_wns  [snz_worst $corner [all_registers -clock_pins] [all_outputs]]
+  set thru_wns [snz_worst $corner [all_inputs -no_clocks] [all_outputs]]
+} else {
+  set reg_wns  "not timed"
+  set in_wns   "not timed"
+  set out_wns  "not timed"
+  set thru_wns "not timed"
+}
 
 set wns        [lindex $rows 0 0]
 set tns        [sta::format_time [sta::total_negative_slack_cmd max] 1]
@@ -115,9 +134,11 @@ set report_file $out_dir/timing.rpt
 report_checks -path_delay max -corner $corner -group_path_count $path_rows \
   -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} \
   -digits 1 > $report_file
-report_checks -path_delay max -corner $corner -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -group_path_count $path_rows -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -fields {fanout cap slew} -digits 1 >> $report_file
+if {$kinds} {
+  report_checks -path_delay max -corner $corner -from [all_registers -clock_pins] \
+    -to [all_registers -data_pins] -group_path_count $path_rows -endpoint_path_count 1 \
+    -unique_paths_to_endpoint -fields {fanout cap slew} -digits 1 >> $report_file
+}
 sta::redirect_file_append_begin $report_file
 report_design_area
 report_cell_usage

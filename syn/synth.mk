@@ -12,7 +12,7 @@ SYN_FILE_LIST ?= rtl/snz_d2d.f
 # Top parameters as "NAME VALUE" pairs, for example UNIT_PARAMS="RETRY_DEPTH 32"
 UNIT_PARAMS   ?=
 
-.PHONY: synth synth-small synth-unit
+.PHONY: synth synth-small synth-unit synth-large-units synth-large-shell synth-large-link
 
 # -----------------------------------------------------------------------------
 # Flow call for one design: $(1) module, $(2) top parameters, $(3) flow
@@ -50,10 +50,89 @@ synth-unit:
 	$(call syn_run,$(UNIT),$(UNIT_PARAMS),SYNTH_HIERARCHICAL=1)
 
 # -----------------------------------------------------------------------------
-# Whole large build
+# Whole large build, one unit netlist per distinct unit
 # -----------------------------------------------------------------------------
+# The units have the large build's parameters as their defaults, so the four
+# ingress and the four egress ports share one netlist each. Each unit is
+# synthesized alone and in parallel, the top level is read with the units as
+# black boxes, and the linked netlist is timed at the slow corner.
+LARGE_DIR   := $(SYN_DIR)/large
+LARGE_UNITS := snz_unpacker snz_lane snz_packer snz_cxs_ingress snz_link_tx \
+               snz_link_rx snz_link_mgr snz_cxs_egress
+
+SYN_JOBS    ?= 8
+
 synth:
-	$(call syn_run,snz_d2d_top,SMALL 0,SYNTH_HIERARCHICAL=1)
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-large-units
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-large-link
+
+synth-large-units: $(addprefix synth-large-unit-,$(LARGE_UNITS)) synth-large-shell
+
+# One unit netlist, with the peak memory of its run in time.txt
+synth-large-unit-%:
+	@rm -rf $(LARGE_DIR)/$*
+	@mkdir -p $(LARGE_DIR)/$*
+	@/usr/bin/time -v -o $(LARGE_DIR)/$*/time.txt env TMPDIR=/tmp SYNTH_HIERARCHICAL=1 \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
+	  DESIGN_NAME=$* WORK_HOME=$(LARGE_DIR)/$* SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) \
+	  SNZ_REPORT_DIR=$(LARGE_DIR)/$* synth > $(LARGE_DIR)/$*/synth.log 2>&1 \
+	  || { echo "FAIL synthesis of $*, see $(LARGE_DIR)/$*/synth.log"; exit 1; }
+	@test -s $(LARGE_DIR)/$*/results/asap7/$*/base/1_2_yosys.v \
+	  || { echo "FAIL no netlist for $*"; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(LARGE_DIR)/$*/time.txt
+
+# Linked netlist of the whole build, timed by syn/sta.tcl without the queries
+# by path kind. Each unit netlist is flattened into one module, so that
+# submodules of the same name in two units cannot meet, and the black box
+# instances of the top level lose their parameters, which OpenSTA cannot read.
+LINK_DIR     := $(LARGE_DIR)/link
+LINK_RESULTS := $(LINK_DIR)/results/asap7/snz_d2d_top/base
+
+synth-large-link: $(addprefix synth-large-flat-,$(LARGE_UNITS))
+	@mkdir -p $(LINK_RESULTS)
+	@perl -0pe 's/ #\(\n.*?\n  \) / /gs' $(LARGE_DIR)/shell/results/asap7/snz_d2d_top/base/1_2_yosys.v \
+	  > $(LINK_DIR)/shell.v
+	@! grep -q '#(' $(LINK_DIR)/shell.v || { echo "FAIL parameters left in the top level"; exit 1; }
+	@cat $(addprefix $(LINK_DIR)/flat/,$(addsuffix .v,$(LARGE_UNITS))) $(LINK_DIR)/shell.v \
+	  > $(LINK_RESULTS)/1_synth.v
+	@cp $(SYN_CONFIG:config.mk=constraint.sdc) $(LINK_RESULTS)/1_synth.sdc
+	@start=$$(date +%s); \
+	/usr/bin/time -v -o $(LINK_DIR)/time.txt env TMPDIR=/tmp SNZ_NETLIST=1_synth.v SNZ_STA_KINDS=0 \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
+	  DESIGN_NAME=snz_d2d_top WORK_HOME=$(LINK_DIR) SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) \
+	  SNZ_REPORT_DIR=$(LINK_DIR) VERILOG_TOP_PARAMS="SMALL 0" run RUN_SCRIPT=$(SYN_STA) \
+	  > $(LINK_DIR)/sta.log 2>&1 || { echo "FAIL timing of the linked build, see $(LINK_DIR)/sta.log"; exit 1; }; \
+	grep -q '^worst_slack' $(LINK_DIR)/summary.txt || { echo "FAIL no slack reported"; exit 1; }; \
+	echo "timing_s     $$(( $$(date +%s) - start ))" >> $(LINK_DIR)/summary.txt; \
+	echo "timing_mem   $$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(LINK_DIR)/time.txt) KB" \
+	  >> $(LINK_DIR)/summary.txt; \
+	for unit in $(LARGE_UNITS); do \
+	  echo "unit         $$unit $$(sed -n -e 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' \
+	    -e 's/.*Maximum resident set size (kbytes): \(.*\)/\1 KB/p' $(LARGE_DIR)/$$unit/time.txt | tr '\n' ' ')"; \
+	done >> $(LINK_DIR)/summary.txt; \
+	echo "sources_sha1 $$(sed -e 's://.*$$::' -e '/^\s*$$/d' $(SYN_FILE_LIST) | xargs cat | sha1sum | cut -c1-12)" \
+	  >> $(LINK_DIR)/summary.txt; \
+	cat $(LINK_DIR)/summary.txt
+
+# One unit netlist in one module
+synth-large-flat-%:
+	@mkdir -p $(LINK_DIR)/flat
+	@env TMPDIR=/tmp $(YOSYS) -q -l $(LINK_DIR)/flat/$*.log -p \
+	  "read_verilog $(LARGE_DIR)/$*/results/asap7/$*/base/1_2_yosys.v; hierarchy -top $*; \
+	   setattr -mod -unset keep_hierarchy; flatten; hierarchy -top $*; \
+	   write_verilog -noattr $(LINK_DIR)/flat/$*.v" \
+	  || { echo "FAIL flattening of $*"; exit 1; }
+
+# Top level with every unit a black box: the wiring between the units
+synth-large-shell:
+	@rm -rf $(LARGE_DIR)/shell
+	@mkdir -p $(LARGE_DIR)/shell
+	@env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=snz_d2d_top WORK_HOME=$(LARGE_DIR)/shell \
+	  SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) SNZ_REPORT_DIR=$(LARGE_DIR)/shell \
+	  VERILOG_TOP_PARAMS="SMALL 0" SYNTH_BLACKBOXES="$(LARGE_UNITS)" \
+	  $(LARGE_DIR)/shell/results/asap7/snz_d2d_top/base/1_2_yosys.v > $(LARGE_DIR)/shell/synth.log 2>&1 \
+	  || { echo "FAIL top level shell, see $(LARGE_DIR)/shell/synth.log"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Whole small build, in its own folder
