@@ -10,49 +10,9 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-The failing tests are listed below, one row for each failing seed. They run in
-``make test`` and are reported as known failures from
-``dv/tests/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason
-   * - review_quantum_shares, large build, seed 2
-     - The assertion snz_deficit_in_range_a of the packer fails on the deficit
-       of port 0 while the test writes random quanta to the QUANTUM register.
-       The cause is given below the table.
-   * - review_quantum_shares, large build, seed 3
-     - The assertion snz_deficit_in_range_a of the packer fails on the deficit
-       of port 0 while the test writes random quanta to the QUANTUM register.
-       The cause is given below the table.
-
-Both seeds fail while the test writes random quanta of 1 to 255 to the
-QUANTUM register at random clocks under saturated traffic. Seed 1 passes, and
-the test passes in the small build with seeds 1 to 3. The failure was found by
-CI after the fourth review, which ran the test in the small build only.
-
-The deficit leaves the range of plus or minus 256 that section 9.5 derives
-(-31 to 255), so some turn adds a quantum to a deficit that is still positive.
-A fresh turn is decided on deficit thermometers built in the clock before,
-with the quantum of that clock, while its level is given the quantum of its
-own clock. A write landing between the two clocks lets a turn end with up to
-254 slots of deficit neither spent nor forfeited, or take up to 254 slots
-beyond its deficit, and the next fresh turn adds its quantum to that value.
-The packer unit testbench with random quantum writes under saturation
-reproduces the failure. The fix, to give a fresh turn the quantum its
-thermometers were built with, is not yet in the RTL.
-
-The run stops at the assertion, so no run has shown what follows. Read from
-the logic and not from a run, the deficit stays within -285 to 509, inside its
-11-bit register, and the error does not compound, because later turns are
-decided exactly. The deficit sets only how many slots a port may take in its
-turn, within its queue and its credits, so packet data, group order and
-credits do not depend on it. Only the order of ports is affected, for a few
-turns after a write, where a port may receive up to 254 extra slots or wait
-until its quanta have repaid up to 285 slots. No port stalls for good.
+No test of ``make test`` fails, and ``dv/tests/known_failures.txt`` lists
+none. A test that fails is listed there and here, one row for each failing
+seed, with its reason.
 
 10.2 Targets and sign-off
 =========================
@@ -66,24 +26,16 @@ rows cover every unit, including the two whose layout meets sign-off.
 
    * - Item
      - Reason
-   * - 600 MHz, egress exception path
-     - One of two large-build runs of make synth-unit UNIT=snz_cxs_egress
-       misses the listed exception to o_str_pop by 6.9 ps (budget 750 ps). The
-       other run of the same RTL met it by 47.8 ps.
-   * - Full-size synthesis, large build
-     - make synth has no result for the present RTL in the large build. Its
-       run was stopped by the out-of-memory handler after 1 h 23 min. The last
-       full large-build result is of the RTL before the registered take, with a
-       worst slack of -756.5 ps, a total of -4,859,842.0 ps, 1,784,728 cells and
-       80 macros, and 362,148 um2. Every worst path is in the take loop that
-       the present RTL breaks (section 11.6).
    * - Full-size synthesis, small build
-     - The full small build (make synth-small) meets the clock with +241.4 ps
-       on the RTL before the last packer, lane and register changes. A run of
-       the present RTL was stopped to free memory for the layouts.
+     - make synth-small has not been run on the present RTL. Its last run, on
+       the RTL before the last packer, egress, lane and register changes, met
+       the clock with +241.4 ps. A later run was stopped to free memory for the
+       layouts, and in the latest work the machine was given to the unit
+       syntheses of make synth, the tests and CI.
    * - make pnr, snz_cxs_egress
-     - make pnr has laid out the unit, and it meets every sign-off check at
-       both corners.
+     - make pnr laid out the unit on the RTL before the restructured pop path,
+       and that layout meets every sign-off check at both corners. The present
+       RTL (4,476 cells) has not been laid out.
    * - make pnr, snz_link_mgr
      - make pnr has laid out the unit on the RTL before its transmit retrain
        output, and it meets every sign-off check at both corners.
@@ -101,14 +53,20 @@ rows cover every unit, including the two whose layout meets sign-off.
      - A run was stopped during placement to free memory. The layout has had
        no second attempt.
    * - make pnr, snz_cxs_ingress
-     - The unit has no size under 40,000 cells that its parameters allow
-       (small build 155,149 cells) and is not in the plan (section 11.9).
+     - The unit is not laid out in this release. Its smallest size that the
+       parameters allow, the small build, has 155,149 cells, above the 40,000
+       cells that a layout here can route, and no machine here can route it
+       whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - make pnr, snz_packer
-     - The unit has no size under 40,000 cells that its parameters allow
-       (small build 112,627 cells) and is not in the plan (section 11.9).
+     - The unit is not laid out in this release. Its smallest size that the
+       parameters allow, the small build, has 112,627 cells, above the 40,000
+       cells that a layout here can route, and no machine here can route it
+       whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - make pnr, snz_unpacker
-     - The unit has no size under 40,000 cells that its parameters allow
-       (small build 272,052 cells) and is not in the plan (section 11.9).
+     - The unit is not laid out in this release. Its smallest size that the
+       parameters allow, the small build, has 272,052 cells, above the 40,000
+       cells that a layout here can route, and no machine here can route it
+       whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - Gate-level netlist test
      - make gate-test has not passed. It builds the small-build netlist in
        separately compiled blocks, each process under 9 GB (59 minutes for the
@@ -287,3 +245,19 @@ The known weaknesses are listed below.
        so quanta of 16 and 48 give slot shares of 0.36 and 0.64 there, as a
        work-conserving round robin must. Shares at quanta far apart under
        saturation are checked by the packer unit test only (section 9.5).
+   * - Full-size synthesis, units mapped alone
+     - make synth maps each unit with its own ports as the boundary and links
+       the unit netlists, so no logic is optimized across units and the nets
+       between units have no buffer tree before placement (section 11.6).
+   * - Full-size synthesis, run conditions
+     - The unit netlists of the large-build result were made on a machine
+       shared with test builds, the packer netlist from RTL that differed from
+       the present deficit file in comments only.
+   * - Deficit fault seen by an assertion only
+     - The fault of the packer deficit fixed in section 7.2.3.4, a fresh turn
+       charged a quantum other than the one it was decided on, was caught by
+       the RTL assertion snz_deficit_in_range_a only. The packer unit
+       testbench's own checks of order, groups, credits and shares do not see
+       it, because turn boundaries are not visible at the unit's ports. The
+       top-level test review_quantum_write now checks every turn on the lanes
+       against the written quanta.

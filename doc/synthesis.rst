@@ -13,16 +13,19 @@ at the slow corner before placement.
 =====================
 
 The make targets below are defined in ``syn/synth.mk``. Every output is
-written under ``build/syn/<module>/``, which is cleared at the start of each
-run.
+written under ``build/syn/<module>/`` (``build/syn/large/`` for ``make
+synth``), which is cleared at the start of each run.
 
 =====================================  ===========================================================
 Target                                 Action
 =====================================  ===========================================================
 ``make synth-unit UNIT=<module>``      Synthesize one module alone at its default parameters and
                                        time it at the slow corner
-``make synth``                         Synthesize and time ``snz_d2d_top`` in the large build
-                                       (``SMALL = 0``)
+``make synth``                         Synthesize every distinct unit of the large build alone
+                                       and in parallel, link their netlists under the top level
+                                       and time the whole build at the slow corner
+``make synth-small``                   Synthesize and time ``snz_d2d_top`` in the small build
+                                       (``SMALL = 1``) as one design
 =====================================  ===========================================================
 
 The variables below can be set on the command line. ``UNIT_PARAMS`` applies to
@@ -33,6 +36,9 @@ Variable               Default                 Use
 =====================  ======================  ==========================================================
 ``UNIT_PARAMS``        empty                   Top parameters as name and value pairs, for example
                                                ``"RETRY_DEPTH 32"``
+``SNZ_STA_KINDS``      1                       0 leaves out the worst path of each kind, which
+                                               searches the netlist once per kind
+``SYN_JOBS``           8                       Units synthesized at a time by ``make synth``
 ``SYN_FILE_LIST``      ``rtl/snz_d2d.f``       Source list, one path per line relative to the repository
 ``FLOW_HOME``          ``/opt/orfs/flow``      OpenROAD flow scripts
 =====================  ======================  ==========================================================
@@ -263,10 +269,11 @@ lower. The run time is the wall time of synthesis and timing together on an
 8-core machine that was shared with other jobs at a load average near 100, so
 run times are not comparable between rows.
 
-The table lists the runs of the present RTL of each unit. Two rows are of
+The table lists the runs of the present RTL of each unit. Three rows are of
 older RTL: the full small build (``make synth-small``) was made before the
-latest changes to the packer, the lane aligners and the BUILD register, and
-the small link manager run before its transmit retrain output was added. The
+latest changes to the packer, the egress, the lane aligners and the BUILD
+register, the small packer run before the registered quantum of its deficit,
+and the small link manager run before its transmit retrain output was added. The
 small build's parameters were given with ``UNIT_PARAMS``, for example
 ``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The flat
 egress row was run by hand with the flow call of ``make synth-unit`` and
@@ -291,12 +298,13 @@ Module               Build  Target                                      Worst   
                             (``SYNTH_HIERARCHICAL=0``)
 ``snz_cxs_egress``   Small  ``make synth-unit UNIT=snz_cxs_egress``        143.3         0.0     2,537      616     413.5       0     68
                             with the small parameters (hierarchical)
-``snz_packer``       Large  ``make synth-unit UNIT=snz_packer``,            55.5         0.0   204,166   13,002   25438.1       0      -
-                            timed by a short script (see below)
-``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0   110,725    8,453   14157.8       0      -
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer              25.8         0.0   208,697   13,150   26008.1       0   1554
+                            SNZ_STA_KINDS=0``
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``,           141.9         0.0   110,725    8,453   14157.8       0     --
                             ``UNIT_PARAMS="NUM_PORTS 2
-                            QUEUE_SLOTS 80"``, timed by the short
-                            script
+                            QUEUE_SLOTS 80"``, timed by a short
+                            script, RTL before the quantum
+                            register of the deficit
 ``snz_unpacker``     Large  ``make synth-unit UNIT=snz_unpacker``           92.1         0.0   646,178   72,361  193482.8      72   8691
 ``snz_unpacker``     Small  ``make synth-unit UNIT=snz_unpacker``          142.7         0.0   272,052   29,275   65275.3      20   2749
                             ``UNIT_PARAMS="NUM_PORTS 2 POOL_SLOTS
@@ -410,64 +418,88 @@ the run with the pop of dropped slots (section 7.5.2). Its pop path has 7
 cells, and only the first, on the input, is a buffer. The pins and the pop
 are the same as before in every clock.
 
-The packer meets the clock in the large build with 55.5 ps. Its flow timing
-run (``syn/sta.tcl``) is very slow on this netlist, so its rows were timed by
-a short OpenROAD script on the netlist of the same run. The script reads the
-ASAP7 slow-corner (RVT, SS) libraries, the synthesized database and its
-constraints, leaves out paths from ``i_rst_n`` as the flow does, and calls
-``report_tns`` and ``report_checks``. The worst slack is taken from
-``report_checks``, because ``report_wns`` gives 0 when the slack is positive.
-The cell, flip-flop and area counts come from the same script, counted as the
-flow counts them. The large run took about 16 minutes of synthesis and 8
-minutes of timing and the small run about 9 and 2 minutes, and no run time is
-given in the table.
+The packer meets the clock in the large build with 25.8 ps. Its run leaves
+out the worst path of each kind (``SNZ_STA_KINDS=0``), because those queries
+do not finish in reasonable time on this netlist. The five worst paths start
+at the queue view inputs (``i_q_avail``), which arrive 250 ps after the edge,
+pass the run limit, the position network and the forfeit check of a port, and
+end in the select flags of its deficit (``keep_level_r`` and its inverted
+copy, 25.8 to 47.6 ps). The registered quantum of the deficit (section
+7.2.3.4) added a thermometer per port and one 9-bit adder beside the deficit
+subtraction, and the large run before it gave 55.5 ps with 204,166 cells.
 
-The worst paths of the large build start at the queue view inputs
-(``i_q_avail``), which arrive 250 ps after the edge, and pass the run limit
-and the position network. They end in the turn state (``ahead_r``, 55.5 ps),
-in the binary take register ``take_r`` that drives ``o_q_take`` (57.2 ps) and
-in the take registers of the credit and the deficit (64.7 ps). The worst path
-into the selection stage has 70.9 ps, and every path that starts at a register
-has at least 145.1 ps. In the small build the worst path is the valid output
-``o_pay_valid``, which leaves from a register with 141.9 ps against its 250 ps
-budget, and every path into a register has more than that.
+The small-build packer row is of the RTL before the registered quantum, timed
+by a short OpenROAD script that read the same libraries, database and
+constraints and called ``report_tns`` and ``report_checks``. Its worst path is
+the valid output ``o_pay_valid``, which leaves from a register with 141.9 ps
+against its 250 ps budget. The small build has not been synthesized since.
 
 11.6 Full large build
 =====================
 
-``make synth`` of the large build has a timing result only for the RTL as it
-stood before the registered take, the registered unit outputs, the bad-flit
-rule and the restructured packer and transmit link layer. That run was
-hierarchical and took 4 h 33 min (16,405 s), of which Yosys took 4 h 22 min
-(ABC 1 h 48 min, mapping one module after another). It gave the figures
-below at the slow corner.
+``make synth`` synthesizes each distinct unit of the large build once, with
+the flow call of ``make synth-unit`` and the unit's default parameters, which
+are those of the large build. The four ingress and the four egress ports share
+one netlist each. The units run in parallel, eight at a time. The top level
+is then read with every unit as a black box (``SYNTH_BLACKBOXES``), which
+gives the wiring between the units, each unit netlist is flattened into one
+module with Yosys, and the linked netlist is loaded by the flow and timed at
+the slow corner by ``syn/sta.tcl`` without the worst path of each kind. The
+top level is timed with the chip boundary budgets of section 11.3.1, so the
+unit boundaries are internal paths, and the nets between units have no
+buffering beyond what each unit's own synthesis gave its ports.
+
+The run of the present RTL gave the figures below. Its units were
+synthesized on a machine shared with test builds, the egress and packer
+netlists a second time after their last RTL change. The packer netlist was
+made from RTL that differed from the present deficit file in comments only,
+so the hash of the sources in ``summary.txt`` differs from that of the tree.
 
 =======================  ==========================================================================
 Figure                   Value
 =======================  ==========================================================================
-Worst setup slack        -756.5 ps
-Total negative slack     -4,859,842.0 ps on 8,477 failing endpoints
-Cells                    1,784,728 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
-Area                     362,148 um2, of which flip-flops 79,885 um2 and the unpacker about
-                         187,000 um2
-Five worst paths         -756.5, -742.9, -731.6, -703.8 and -701.1 ps, every one from the packer's
-                         current port ``cur_r`` through the run selection and the take into the
-                         view registers of the queue of ingress port 0 (``o_starts``, ``o_slots``)
+Worst setup slack        +44.3 ps
+Total negative slack     0.0 ps, no failing endpoint
+Cells                    1,962,922 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
+Flip-flops               230,628
+Area                     388,616.5 um2, of which the macros 134,383.2 um2
+Five worst paths         +44.3 ps in each of the four ingress ports, and +45.7 ps in port 0, all
+                         from the registered CXSCNTL (``in_cntl_r``) through the decode into the
+                         view registers of the slot queue (``o_slots``)
+Timing run               419 s and 11.5 GB for loading, linking and timing the netlist
 =======================  ==========================================================================
 
-These five paths are the take loop between the packer and the ingress queue,
-which the present RTL breaks: the take leaves the packer from a register and
-the queue's views leave the ingress from flops (section 11.4). The flip-flop
-count was not reported by that version of the timing script.
+The five worst paths are those of the ingress unit run (section 11.5), four
+times over. No path between units is among them.
 
-A run of the present RTL was started at the same settings and stopped by the
-operating system's out-of-memory handler after 1 h 23 min, still in Yosys,
-when other jobs on the 23 GB machine had taken the memory. The present RTL
-therefore has no full large-build figure. Its units are timed alone in
-section 11.5, with the ingress counted once of four and the egress once of
-four, and the sum of the large unit cell counts there (four ingress ports,
-four egress ports, the packer, the unpacker, the lane unit and the link
-units) is about 1.77 million cells, close to the earlier full run.
+The unit runs that made the netlists took the wall times and peak memory
+below, measured by ``/usr/bin/time``. They ran side by side, so the unpacker
+sets the wall time of the synthesis, and flattening the unit netlists took
+about 4 minutes more before the timing run.
+
+=====================  ==========  ===========
+Unit                   Wall time   Peak memory
+=====================  ==========  ===========
+``snz_unpacker``       1:05:18     2.5 GB
+``snz_cxs_ingress``    25:08       1.6 GB
+``snz_packer``         18:58       1.2 GB
+``snz_lane``           23:38       1.1 GB
+``snz_link_tx``        4:37        0.5 GB
+``snz_link_rx``        4:03        0.4 GB
+``snz_cxs_egress``     2:32        0.3 GB
+``snz_link_mgr``       1:16        0.3 GB
+=====================  ==========  ===========
+
+The figure leaves out three things. Each unit is mapped with its own ports
+as the boundary, so no logic is optimized across units. The top-level nets
+between units get no buffer tree, which placement would add. Paths from the
+resets are not timed, as in every run before placement.
+
+The earlier form of the target synthesized ``snz_d2d_top`` as one
+hierarchical design. Its last finished run, of the RTL before the registered
+take, took 4 h 33 min and gave -756.5 ps in the take loop that the present
+RTL breaks, with 1,784,728 cells. Its run of the later RTL was stopped by the
+out-of-memory handler after 1 h 23 min.
 
 11.7 Synthesis run time
 =======================
@@ -499,7 +531,8 @@ The flow's timing script (``syn/sta.tcl``) is slow on the largest units,
 because each worst-path query of a kind (register to register, input to
 register and so on) searches the whole netlist again. It took 35 minutes on
 the lane unit and was stopped after 17 minutes on the packer, where
-``report_wns`` alone took 7 minutes on one thread.
+``report_wns`` alone took 7 minutes on one thread. ``SNZ_STA_KINDS=0`` leaves
+these queries out, and ``make synth`` always does.
 
 11.8 Failing paths and not run
 ==============================
@@ -525,7 +558,7 @@ network instead of after it, and the large build meets the clock with 55.5 ps
 
 The items below were not run, and no figure in this section stands for them.
 
-* ``make synth`` of the present RTL in the large build (section 11.6).
+* ``make synth-small`` of the present RTL (section 11.5).
 * The fast corner (``BC``) before placement. Hold slack has no meaning
   before clock tree synthesis, and the layouts of section 11.9 report both
   corners.
@@ -673,6 +706,12 @@ Unit                   Size         Parameters                      Cells       
                                     POOL_SLOTS 512 CXS_SLOTS 2``    20 macros    window in flops, about 14,000 flip-flops
 =====================  ===========  ==============================  ===========  ==============================================
 
+The ingress, the packer and the unpacker are not laid out in this release.
+Their smallest sizes are far above 40,000 cells, and no machine here can
+route them whole, so their ``make synth-unit`` timing at the slow corner
+(section 11.5) stands in for layout. Section 10.2 lists each of them among
+the sign-off misses.
+
 The lane unit carries a 2048-bit flit in ``BEATS`` beats over ``DATA_LANES``
 lanes of 32 bits, so their product must be 64. ``BEATS`` must also be a power
 of two no larger than the 32-clock marker period, because the beat is counted
@@ -771,11 +810,14 @@ The units below have not been laid out to the end.
        routers do not fit in 23 GB together. Its detailed routing had not
        finished when this section was written
    * - ``snz_cxs_ingress``
-     - Not in the plan (section 11.9.3)
+     - Not laid out in this release. Its ``make synth-unit`` timing stands in
+       (section 11.9.3)
    * - ``snz_packer``
-     - Not in the plan (section 11.9.3)
+     - Not laid out in this release. Its ``make synth-unit`` timing stands in
+       (section 11.9.3)
    * - ``snz_unpacker``
-     - Not in the plan (section 11.9.3)
+     - Not laid out in this release. Its ``make synth-unit`` timing stands in
+       (section 11.9.3)
 
 ``make pnr`` without ``UNIT`` has not been run through the whole plan. The
 sign-off check was also run on copies of the egress reports with a hold

@@ -1,4 +1,4 @@
-# Snezka-D2D release 1.0
+# Snezka-D2D
 
 Snezka-D2D is a die-to-die adapter that carries AMBA CXS streams between two
 dies over a parallel PHY. Packets are packed into 256-byte flits with a
@@ -17,19 +17,17 @@ egress port of their stream on the far die.
 
 ## Release
 
-This is release 1.0. It has both builds end to end on a clean link, replay
-under flit errors, training, deskew, spare repair and retrain under traffic,
-and parity, error containment and the registers. Software reads the release
-in the `release_major` and `release_minor` fields of the BUILD register.
+Main is the candidate for release 1.0, whose number the `release_major` and
+`release_minor` fields of the BUILD register carry. It has both builds end to
+end on a clean link, replay under flit errors, training, deskew, spare repair
+and retrain under traffic, and parity, error containment and the registers.
+No test of `make test` fails.
 
-The sign-off of the release is not complete. Two of the eight units have
-been laid out, the gate-level netlist has not passed its top-level test, and
-the whole large build has no synthesis result for the present RTL. One new
-test fails in the large build on a packer assertion about the range of a
-port's deficit after QUANTUM writes. Read from the logic, it changes only the
-order in which ports are served for a few turns, and no known issue loses,
-corrupts or duplicates data or hangs the link. Section 10 of the datasheet
-lists every open item.
+Main is not yet release 1.0, because its sign-off is not complete. Five of
+the eight units have no layout that meets sign-off, the ingress, packer and
+unpacker are not laid out in this release at all, the gate-level netlist has
+not passed its top-level test, and the seed regression of the present RTL is
+not complete. Section 10 of the datasheet lists every open item.
 
 ## Builds
 
@@ -108,9 +106,9 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.71 %, 96.64 % | `make test` (top test `target2`) |
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
-| Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units, one egress run misses a listed exception by 6.9 ps | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
-| Clock of the whole build, before placement, slow corner | 600 MHz | no result for the present RTL (section 10.2) | +241.4 ps | `make synth`, `make synth-small` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | 2 of 8 units pass (egress, link manager); link layers and reduced lane unit not finished (section 10.2); ingress, packer and unpacker have no size under 40,000 cells | | `make pnr` |
+| Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units (packer before its last change) | `make synth-unit UNIT=<module>` (table below) |
+| Clock of the whole build, before placement, slow corner | 600 MHz | +44.3 ps, units linked (section 11.6) | +241.4 ps, RTL before the last packer, egress, lane and register changes | `make synth`, `make synth-small` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the link manager passes, and the egress passed on its RTL before the last change; link layers and reduced lane unit not finished (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | not passed (section 10.2) | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
@@ -137,24 +135,29 @@ build unless named) and `make synth-small`.
 | Design | Worst slack at 600 MHz | Cells | Macros |
 |--------|------------------------|-------|--------|
 | `snz_cxs_ingress` (one of four) | +44.3 ps | 183,778 | 0 |
-| `snz_cxs_egress` (one of four) | +47.8 ps, and -6.9 ps on a listed exception in a second run | 5,534 | 0 |
-| `snz_packer` | +55.5 ps (netlist timed by a short script), +141.9 ps (small) | 204,166 | 0 |
+| `snz_cxs_egress` (one of four) | +143.2 ps, hierarchical and flat alike, +187.1 ps on the listed pop exception | 4,476 | 0 |
+| `snz_packer` | +25.8 ps (`SNZ_STA_KINDS=0`), +141.9 ps (small, RTL before the registered quantum) | 208,697 | 0 |
 | `snz_unpacker` | +92.1 ps | 646,178 | 72 |
 | `snz_link_tx` | +41.6 ps | 50,020 | 8 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
 | `snz_lane` | +128.0 ps (large), +128.0 ps (small) | 247,833 | 0 |
 | `snz_link_mgr` | +120.5 ps | 13,584 | 0 |
-| Whole small build (`make synth-small`, RTL before the last packer, lane and register changes) | +241.4 ps | 877,334 | 28 |
+| Whole large build (`make synth`, units linked) | +44.3 ps | 1,962,922 | 80 |
+| Whole small build (`make synth-small`, RTL before the last packer, egress, lane and register changes) | +241.4 ps | 877,334 | 28 |
 
-The whole large build has no result for the present RTL: its `make synth`
-run was stopped by the out-of-memory handler. The last full large-build run,
-of the RTL before the registered take, gave -756.5 ps on the take loop that
-the present RTL breaks, with 1,784,728 cells and 80 macros. Section 11 of the
-datasheet gives every run, the small-build unit figures and the failing
-paths.
+`make synth` synthesizes each distinct unit of the large build once, eight
+at a time, links the unit netlists under the top level and times the whole
+build at the slow corner. The run of the present RTL met 600 MHz with
++44.3 ps and no failing endpoint, 1,962,922 cells, 230,628 flip-flops,
+80 macros and 388,617 um2. Its five worst paths are the ingress decode of the
+unit run, one in each port. The longest unit, the unpacker, took 65 minutes
+and 2.5 GB, and the timing of the linked netlist 7 minutes and 11.5 GB. No
+logic is optimized across units, and the nets between units have no buffer
+tree before placement. Section 11 of the datasheet gives every run and the
+small-build unit figures.
 
 `make pnr` lays out a unit whole where it has up to 40,000 cells, and
-otherwise at a size reduced by its own parameters. The egress (5,534 cells)
+otherwise at a size reduced by its own parameters. The egress (4,476 cells)
 and the link manager (13,584 cells) are laid out whole. The receive and
 transmit link layers (43,400 and 50,020 cells) are laid out whole because no
 parameter reduces their flit datapath. The lane unit is laid out with 2 data
@@ -171,6 +174,13 @@ layer reached detailed routing and was stopped there to free memory, the
 detailed routing of the reduced lane unit had not finished when this tree was
 tested, and a run of the transmit link layer was stopped during placement.
 Section 11.9 of the datasheet gives the plan and every result.
+
+The ingress, packer and unpacker are not laid out in this release. No
+parameter set brings them under 40,000 cells, and no machine here can route
+them whole, so their `make synth-unit` timing stands in for layout and is
+listed among the sign-off misses. The egress layout is of its RTL before the
+restructured pop path, and the present egress (4,476 cells) has not been laid
+out.
 
 The gate-level checks use the netlist of `make synth-small`, which
 `make gate-netlist` checks against the netlist of the flow's database. The
