@@ -251,10 +251,13 @@ were worked through clock by clock and showed no fault:
 The tests named here were run in the small build with seeds 1 to 3, and the
 large build was not run. CI later ran them in the large build, where
 review_quantum_shares failed with seeds 2 and 3 on snz_deficit_in_range_a
-while random quanta were written (section 10.1). The range case above
-does not hold when the quantum changes between the clock that builds a fresh
-turn's thermometers and the clock of the turn, and the change that gives the
-turn the quantum of its thermometers is not yet in the RTL. The faults found are listed below.
+while random quanta were written. The range case above did not hold when the
+quantum changed between the clock that builds a fresh turn's thermometers and
+the clock of the turn. The deficit now charges a fresh turn the quantum its
+thermometers were built with (section 7.2.3.4), review_quantum_shares passes
+seeds 1 to 10 in both builds, and review_quantum_write checks every turn on
+the lanes against the quanta written over APB (section 6.2). The faults that
+the review found are listed below.
 
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run

@@ -258,6 +258,11 @@ The known weaknesses are listed below.
        charged a quantum other than the one it was decided on, was caught by
        the RTL assertion snz_deficit_in_range_a only. The packer unit
        testbench's own checks of order, groups, credits and shares do not see
-       it, because turn boundaries are not visible at the unit's ports. The
-       top-level test review_quantum_write now checks every turn on the lanes
-       against the written quanta.
+       it, because turn boundaries are not visible at the unit's ports.
+   * - review_quantum_write and the deficit fault
+     - The test checks every turn on the lanes against the quanta written over
+       APB, and it fails a testbench model that applies a write one turn late
+       or never. Run on the RTL before the deficit fix with seeds 1 to 3 in
+       both builds, it passed with no disagreement and no assertion, so its
+       stimulus did not reach that fault, and its pass alone does not show the
+       fix. review_quantum_shares does reach it.

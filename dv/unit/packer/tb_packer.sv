@@ -170,6 +170,19 @@ module tb_packer;
     return cfg;
   endfunction
 
+  // Every queue kept full at unequal quanta, shares measured
+  function automatic scenario_cfg unequal(string name);
+    scenario_cfg cfg;
+    cfg              = saturated(name, 1, 32, 1, 32);
+    cfg.push_max     = PAYLOAD_SLOTS;
+    cfg.measure_fair = 1'b1;
+    cfg.quantum[0]   = 16;
+    cfg.quantum[1]   = 48;
+    cfg.quantum[2]   = 32;
+    cfg.quantum[3]   = 64;
+    return cfg;
+  endfunction
+
   initial begin
     scenario_cfg cfg;
     env     = new(NUM_PORTS, QUEUE_SLOTS, BEATS);
@@ -208,15 +221,9 @@ module tb_packer;
     run(cfg);
 
     // Unequal quanta with every queue kept full
-    cfg              = saturated("fairness", 1, 32, 1, 32);
-    cfg.cycles       = 20000;
-    cfg.warmup       = 1000;
-    cfg.push_max     = PAYLOAD_SLOTS;
-    cfg.measure_fair = 1'b1;
-    cfg.quantum[0]   = 16;
-    cfg.quantum[1]   = 48;
-    cfg.quantum[2]   = 32;
-    cfg.quantum[3]   = 64;
+    cfg        = unequal("fairness");
+    cfg.cycles = 20000;
+    cfg.warmup = 1000;
     run(cfg);
 
     // Remote pools barely above one group, slow returns
@@ -267,16 +274,10 @@ module tb_packer;
 
     // Quanta rewritten at random clocks under the traffic of the fairness
     // scenario, then shares measured at the quanta of that scenario
-    cfg               = saturated("quantum_writes", 1, 32, 1, 32);
+    cfg               = unequal("quantum_writes");
     cfg.cycles        = 24000;
     cfg.rewrite_until = 8000;
     cfg.warmup        = 9000;
-    cfg.push_max      = PAYLOAD_SLOTS;
-    cfg.measure_fair  = 1'b1;
-    cfg.quantum[0]    = 16;
-    cfg.quantum[1]    = 48;
-    cfg.quantum[2]    = 32;
-    cfg.quantum[3]    = 64;
     run(cfg);
 
     $display("%0d passed, %0d failed", passed, failed);
