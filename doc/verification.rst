@@ -518,51 +518,108 @@ health_no_good_flit         TRAIN_TIMEOUT 6,000, a lane stuck from the first fli
 12.3.4 Design review cases
 --------------------------
 
-The tests below check cases of the third design review at the top level and
-are listed in ``dv/tests/review_tests.txt``. The seed chooses the die, port or
-direction of each case.
+The tests below check cases of the third and fourth design reviews (sections
+9.3 and 9.5) at the top level and are listed in ``dv/tests/review_tests.txt``.
+The seed chooses the die, port or direction of each case.
 
-==========================  =======================================================  ============
-Test                        Stimulus and purpose                                     Builds
-==========================  =======================================================  ============
-review_quarantine_queued    The far egress of one stream withholds every grant, so   large, small
-                            its far pool fills and 64-byte packets wait in the
-                            ingress queue (8 to 80 slots). A CXSVALIDCHK error with
-                            no packet open quarantines the port, the upstream
-                            leaves RUN and the port is cleared, with the far pool
-                            released 0 to 300 clocks into the clear write. Every
-                            queued packet arrives once and in order, and
-                            ING_CTRL_PARITY rises by one (section 7.1.6.2)
-review_retrain_sideband     Sideband delay of 60 clocks one way and 6 the other,     large, small
-                            BAD_FLIT_THRESHOLD 2 on both dies, a register retrain
-                            on one die under traffic. One retrain per die, and
-                            CRC_ERRORS, NAKS_SENT and BAD_FLIT_RUNS unchanged, so
-                            no window of the die that is later in or out of
-                            RETRAIN is counted as a bad flit. Seeds 1 to 4 cover
-                            the four combinations of asking die and slow direction
-review_dead_direction       Every lane of one direction stuck at 1 under traffic     large, small
-                            until the retrain shows on the lanes, from either the
-                            bad-flit run or the replays without progress. Exactly
-                            one retrain, RETRAINS up by one, no link down, empty
-                            lane maps, BAD_FLIT_RUNS up by at most one at the
-                            receiver, and nothing lost or duplicated
-review_quantum_write        One-flit groups (4 slots large, 2 small) on every port   large, small
-                            under saturation, quanta of 44 to 64 (large) or 24 to
-                            48 slots (small), and 60 QUANTUM writes at random
-                            clocks that move each quantum by at least 8 slots.
-                            Every run of one stream on the lanes is held to the
-                            deficit rules of section 7.2.3.1 with a quantum that
-                            section 6.2 allows for the clock in which its turn
-                            began, and the deficit is carried between turns, so
-                            no turn is sized by one quantum and charged with
-                            another. The turn start is bracketed from the lane
-                            times of its flit and of the third flit before it,
-                            and a run counts as one turn ending on its deficit
-                            when the ingress arrivals and the far freed counts
-                            show that its port could have gone on and another
-                            port could have taken the next turn. At least 90
-                            percent of the turns must be of this kind
-==========================  =======================================================  ============
+===========================  =======================================================  ============
+Test                         Stimulus and purpose                                     Builds
+===========================  =======================================================  ============
+review_quarantine_queued     The far egress of one stream withholds every grant, so   large, small
+                             its far pool fills and 64-byte packets wait in the
+                             ingress queue (8 to 80 slots). A CXSVALIDCHK error with
+                             no packet open quarantines the port, the upstream
+                             leaves RUN and the port is cleared, with the far pool
+                             released 0 to 300 clocks into the clear write. Every
+                             queued packet arrives once and in order, and
+                             ING_CTRL_PARITY rises by one (section 7.1.6.2)
+review_retrain_sideband      Sideband delay of 60 clocks one way and 6 the other,     large, small
+                             BAD_FLIT_THRESHOLD 2 on both dies, a register retrain
+                             on one die under traffic. One retrain per die, and
+                             CRC_ERRORS, NAKS_SENT and BAD_FLIT_RUNS unchanged, so
+                             no window of the die that is later in or out of
+                             RETRAIN is counted as a bad flit. Seeds 1 to 4 cover
+                             the four combinations of asking die and slow direction
+review_dead_direction        Every lane of one direction stuck at 1 under traffic     large, small
+                             until the retrain shows on the lanes, from either the
+                             bad-flit run or the replays without progress. Exactly
+                             one retrain, RETRAINS up by one, no link down, empty
+                             lane maps, BAD_FLIT_RUNS up by at most one at the
+                             receiver, and nothing lost or duplicated
+review_retrain_both          Both dies request a retrain over LINK_CTRL under         large, small
+                             traffic of 4 to 512-byte packets, the second write
+                             starting 0 to 24 clocks after the first. A seed that is
+                             a multiple of 3 lengthens the lanes by 24 clocks each
+                             way and sets the sideband delay to one clock. One break
+                             in data per direction, and 3,000 clocks later each die
+                             is ACTIVE with RETRAINS up by one, LINK_DOWNS,
+                             BAD_FLIT_RUNS, CRC_ERRORS, SEQ_ERRORS and NAKS_SENT
+                             unchanged and the lanes on the wire mapped as with no
+                             failing lane. No flit is cut short and every packet
+                             arrives once and in order (section 9.5)
+review_retrain_replay_drain  BAD_FLIT_THRESHOLD 2 on both dies and 64-byte packets,   large, small
+                             one per group. One data flit of the asker is corrupted,
+                             and 70 to 180 clocks later a burst of the asker's flits
+                             (16 small, 60 large) and 3 of the far die's flits are
+                             corrupted around a register retrain request of the
+                             asker, written about 40 clocks after its burst starts.
+                             One break in data per direction, and 3,000 clocks later
+                             each die is ACTIVE with RETRAINS up by one, LINK_DOWNS
+                             unchanged and the lanes mapped as with no failing lane.
+                             BAD_FLIT_RUNS is unchanged at the asker and up by at
+                             most one at the far die, and every packet is delivered
+                             once. The asker must have started a replay on the
+                             lanes, but the replay after the retrain also counts, so
+                             this does not show a replay running at the request.
+                             Whether one was, and the changes of CRC_ERRORS,
+                             SEQ_ERRORS and NAKS_SENT, are only reported
+review_retrain_first_active  A register retrain request on one die under traffic of   large, small
+                             4 to 512-byte packets, which must bring it to RETRAIN
+                             within 2,000 clocks. From 0 to 47 clocks after that,
+                             requests are written back to back until the die is
+                             ACTIVE, and one more request follows in ACTIVE. 3,000
+                             clocks after the second retrain there are exactly two
+                             breaks in data per direction, and each die is ACTIVE
+                             with RETRAINS up by two, LINK_DOWNS, BAD_FLIT_RUNS,
+                             CRC_ERRORS, SEQ_ERRORS and NAKS_SENT unchanged and the
+                             lanes mapped as with no failing lane. Every packet is
+                             delivered once. Whether the last request of the series
+                             lands in ACTIVE is not checked. Its start and end
+                             against the return to ACTIVE are only reported
+review_quantum_shares        Die A sends one packet per group on every port without   large, small
+                             gaps, of 64 bytes (seed 1), 112 bytes (seed 2) or 4 to
+                             512 bytes (seed 3), with the lane delay doubled. The
+                             share of each stream in the new data slots on the lanes
+                             over 16,000 clocks (large) or 40,000 (small) must lie
+                             between 0.9 and 1.1 times quantum / sum of the quanta.
+                             This is checked at unequal quanta of 16 to 32 slots set
+                             by the seed, again after 40 QUANTUM writes of random
+                             values 0 to 40 clocks apart and a write back to those
+                             quanta, and after port 0 is set to quantum 0 and
+                             restored. At quantum 0 only stream 0 is checked, and it
+                             must send no slot in a window that starts 2,000 clocks
+                             after the write. At quanta 16 and 48 (and 32 and 96 on
+                             ports 2 and 3 of the large build) only port 0 is
+                             checked, and only against a lower bound of 0.9 times
+                             its quantum share. During the random writes only the
+                             packer assertions check the deficit
+review_quantum_write         One-flit groups (4 slots large, 2 small) on every port   large, small
+                             under saturation, quanta of 44 to 64 (large) or 24 to
+                             48 slots (small), and 60 QUANTUM writes at random
+                             clocks that move each quantum by at least 8 slots.
+                             Every run of one stream on the lanes is held to the
+                             deficit rules of section 7.2.3.1 with a quantum that
+                             section 6.2 allows for the clock in which its turn
+                             began, and the deficit is carried between turns, so
+                             no turn is sized by one quantum and charged with
+                             another. The turn start is bracketed from the lane
+                             times of its flit and of the third flit before it,
+                             and a run counts as one turn ending on its deficit
+                             when the ingress arrivals and the far freed counts
+                             show that its port could have gone on and another
+                             port could have taken the next turn. At least 90
+                             percent of the turns must be of this kind
+===========================  =======================================================  ============
 
 12.3.5 Seed regression
 ----------------------
