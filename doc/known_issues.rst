@@ -266,3 +266,14 @@ The known weaknesses are listed below.
        both builds, it passed with no disagreement and no assertion, so its
        stimulus did not reach that fault, and its pass alone does not show the
        fix. review_quantum_shares does reach it.
+   * - review_retrain_replay_drain, replay at the request
+     - The check that the asker started a replay is also met by the replay
+       after the retrain, so the test does not show that a replay was running
+       at the retrain request. That state and the changes of CRC_ERRORS,
+       SEQ_ERRORS and NAKS_SENT are reported and not checked.
+   * - review_retrain_first_active, request in ACTIVE
+     - The test does not check that the last request of its series lands in
+       ACTIVE. Its start and end against the return to ACTIVE are reported.
+   * - review_quantum_shares, quanta far apart
+     - At quanta far apart only port 0 is checked, and only against a lower
+       bound of 0.9 times its quantum share.
