@@ -205,22 +205,6 @@ The known weaknesses are listed below.
        control-error event (the parity_ctrl field) together with the
        quarantines, as the interface specifies, so software cannot tell them
        apart from the counters alone.
-   * - make regress, small build
-     - make regress has run every small-build test with seeds 1 to 10 (640
-       runs, all passed).
-   * - make regress, large build
-     - make regress has run the large build only in part. In two runs stopped
-       at their stop times it ran every test with seed 1 and 27 with seed 2, on
-       a tree before the latest changes, and the review tests with seeds 1 to
-       10 (section 12.3.5). 639 large-build runs have not been made.
-   * - make regress, large build, reg_port_counters seed 1
-     - In the second large-build run reg_port_counters reached the 900 s limit
-       with seed 1 on the loaded machine. The same test and seed passed in CI
-       on the present tree.
-   * - CI on two cores
-     - .ci/run restricted to two cores was measured (4,179 s) before the builds
-       were instrumented for coverage, and not since. The estimate for the
-       present CI is 5,120 s (section 12.6).
    * - Seed reach, apb_regs
      - The test runs the same sequence at every seed, so its extra seeds repeat
        the same check with other data values at most.

@@ -625,7 +625,8 @@ review_quantum_write         One-flit groups (4 slots large, 2 small) on every p
 ----------------------
 
 ``make regress`` (``scripts/run_regress.sh``) runs every test of the lists
-with seeds 1 to 10, the small build first and then the large build. It is not
+with seeds 1 to 10, by default the small build first and then the large
+build (``BUILDS`` sets the order). It is not
 part of ``make test``. The seed reaches the stimulus as the ``+SEED`` value,
 which seeds the random generators of the drivers, responders, PHY and tests,
 and as ``+verilator+seed``, which seeds ``$urandom`` and the random initial
@@ -638,50 +639,39 @@ fails. Runs go seed by seed, and ``STOP_AT`` starts no run after a given
 time, so a stopped regression has run every test of a build on its lowest
 seeds. A run that was not started is reported and fails the target.
 
-The regression was run once with ``STOP_AT`` set about two hours after its
-start, two runs at a time (one at a time for about 25 minutes of it), on a
-shared eight-core machine, and took 115 min in all. The three tests of
-section 12.3.4 were added while it ran, so they were run afterwards by the
-same script with ``REUSE=1`` on builds of the same sources. The results are
-listed below.
+The regression of the present RTL was run with ``BUILDS="large small"``,
+six runs at a time on six cores of an eight-core machine whose other two
+cores carried a CI run, with a small-build synthesis beside it for part of
+the time. It was stopped by ``STOP_AT`` during seed 8 of the small build,
+and the 181 runs that were not started (23 of seed 8, and seeds 9 and 10)
+were then made by the same script with ``REUSE=1`` on the same build. The RTL
+was that of the present tree, and its testbench differed from the present one
+only in its packer unit test. The results are listed below.
 
-=========================  =====  ========  =====  ======  ======  ===========
-Run                        Tests  Seeds     Runs   Passed  Failed  Wall time
-=========================  =====  ========  =====  ======  ======  ===========
-Small build                64     1 to 10   640    640     0       102 min
-Large build                68     1         5      5       0       1 min
-Small build, review tests  3      1 to 10   30     26      4       2.8 min
-Large build, review tests  3      1 to 10   30     26      4       3.8 min
-Large build, second run    74     1 and 2   101    99      2       about 70 min
-=========================  =====  ========  =====  ======  ======  ===========
+=============  =====  ========  =====  ======  ======  =========  ============
+Build          Tests  Seeds     Runs   Passed  Failed  Run time   Wall time
+                                                       (sum)
+=============  =====  ========  =====  ======  ======  =========  ============
+Large          80     1 to 10   800    800     0       18,592 s   53 min
+Small          79     1 to 10   790    790     0       8,697 s    about 28 min
+=============  =====  ========  =====  ======  ======  =========  ============
 
-Of the large build, only the first five health tests ran with seed 1 before
-the stop time, and 675 large runs were not started. The eight failures are
-review_retrain_sideband at seeds 3, 4, 7 and 8 in each build, the known
-failure of section 10.1, and every other run passed. The slowest small runs
-took 244 s (target2) and 315 s (reg_link_counters, on the loaded machine),
-and the 640 small runs took 10,237 s together.
+Every run passed. The slowest runs took 146 s (latency_idle, seed 4) in the
+large build and 115 s in the small build. The large build has one test more
+than the small build, target3, which is specified for the large build only.
+The wall times do not include the builds, about 4 minutes for the large build
+and 2 minutes for the small build.
 
-A second run of the large build was made with ``BUILDS=large``, three runs
-at a time and ``STOP_AT`` about 70 minutes after the build, on the tree with
-the registered NAK-sent flag and the restructured packer but before the
-retrain request change and the last packer change, and on a machine loaded by
-CI and synthesis. It ran every test with seed 1 and 27 tests with seed 2, and
-639 runs were not started. Two runs failed. reg_port_counters with seed 1
-reached the 900 s limit without a verdict, while the same test and seed
-passed in 135 s in CI on the present tree. parity_egr_ctrl with seed 2
-failed because the reference model did not expect the group end that the
-quarantine clear gives the open group of the ingress. With the model
-corrected, parity_egr_ctrl passed with seeds 1 to 10 in the large build and
-1 to 3 in the small build. After the retrain request change, review_retrain_sideband
-was run with seeds 1 to 10 in both builds of the present tree by the same
-script, and all 20 runs passed.
+Earlier regressions of older trees are superseded by this one. Their
+failures were of review_retrain_sideband before its fix, of parity_egr_ctrl
+with a reference model that did not expect the group end of a quarantine
+clear, and one time-out of reg_port_counters on a loaded machine.
 
 Over seeds 1 to 10 every test that sends packets through the ingress
 monitors printed ten different ``stimulus`` lines. The register tests
-apb_regs, reg_meet, reg_port_counters and reg_reset printed the same log at
-all ten seeds, and reg_link_down two different logs, because they drive fixed
-sequences. In them the seed changes at most the written values, the data of
+apb_regs, reg_meet, reg_port_counters and reg_reset printed the same line at
+all ten seeds, and reg_link_down one line in the large build and two in the
+small build, because they drive fixed sequences. In them the seed changes at most the written values, the data of
 the flits that the test drives itself and the register values before reset.
 
 12.4 Measurements

@@ -26,8 +26,8 @@ No test of `make test` fails.
 Main is not yet release 1.0, because its sign-off is not complete. Five of
 the eight units have no layout that meets sign-off, the ingress, packer and
 unpacker are not laid out in this release at all, the gate-level netlist has
-not passed its top-level test, and the seed regression of the present RTL is
-not complete. Section 10 of the datasheet lists every open item.
+not passed its top-level test, and the small build has not been synthesized
+since its last RTL changes. Section 10 of the datasheet lists every open item.
 
 ## Builds
 
@@ -116,15 +116,12 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Deliberate one-line RTL faults caught | 30, at most two waived | 28 of 31 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520 and 8,278,012 states, 15 of 15 faults | | `make model` |
 | CI run time | about half an hour on eight cores, well inside 120 minutes on two | 3,003 s with JOBS=6 on a shared machine; two cores not measured with instrumented builds | | `.ci/run` |
-| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 136, 130, 6, and 639 runs not made (section 12.3.5) | 670, 666, 4 (the retrain test before its fix) | `make regress` |
+| Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 800, 800, 0 | 790, 790, 0 | `make regress` |
 
 The two directions of the link are measured separately, and the figures
 with two values give both. All figures use an acknowledgment round trip of
-128 clocks. The large-build regression was made on older trees. Four of its
-failures were of the retrain test before its fix, one was a time-out of
-reg_port_counters whose same seed passes in CI, and one was parity_egr_ctrl
-with seed 2, which the corrected reference model now passes with seeds 1 to
-10.
+128 clocks. The regression ran every top-level test with seeds 1 to 10 in
+both builds on the present RTL (section 12.3.5 of the datasheet).
 
 Synthesis and timing are run before placement at the slow corner. Each unit
 output must leave from a register, which the unit runs check with a 250 ps
