@@ -23,11 +23,12 @@ end on a clean link, replay under flit errors, training, deskew, spare repair
 and retrain under traffic, and parity, error containment and the registers.
 No test of `make test` fails.
 
-Main is not yet release 1.0, because its sign-off is not complete. Five of
-the eight units have no layout that meets sign-off, the ingress, packer and
-unpacker are not laid out in this release at all, the gate-level netlist has
-not passed its top-level test, and the small build has not been synthesized
-since its last RTL changes. Section 10 of the datasheet lists every open item.
+Main is not yet release 1.0, because its sign-off is not complete. The
+egress and the link manager met sign-off in layouts of their earlier RTL, the
+link layers and the lane unit have no finished layout, and the ingress, packer
+and unpacker are not laid out in this release. The gate-level netlist has not
+passed its top-level test, and the small build has not been synthesized since
+its last RTL changes. Section 10 of the datasheet lists every open item.
 
 ## Builds
 
@@ -108,7 +109,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units (packer before its last change) | `make synth-unit UNIT=<module>` (table below) |
 | Clock of the whole build, before placement, slow corner | 600 MHz | +44.3 ps, units linked (section 11.6) | +241.4 ps, RTL before the last packer, egress, lane and register changes | `make synth`, `make synth-small` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the link manager passes, and the egress passed on its RTL before the last change; link layers and reduced lane unit not finished (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the link manager and the egress passed on their RTL before their last changes; link layers and reduced lane unit not finished (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | not passed (section 10.2) | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
