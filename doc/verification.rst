@@ -839,6 +839,19 @@ time. A run of the same tree restricted to two cores (``JOBS=2`` under
 mutants, one at a time, the rest. Both runs were made before the builds were
 instrumented.
 
+A full ``.ci/run`` of the present tree, with instrumented builds and the
+split compile, in a fresh clone with an empty home folder and ``CI=true``,
+restricted to two cores (``taskset -c 0,1``, so ``JOBS=2``) passed in
+6,649 s. Lint, elaboration, tests and proofs took 4,222 s (238 passed,
+0 failed, 8 of 8 proofs), the mutants 2,413 s (28 killed, 1 equivalent,
+2 waived) and the coverage report 14 s (1,388 of 1,419 lines, 97.8 %, 669 of
+682 branches, 98.1 %, and 131 of 131 bins). The other six cores carried the
+seed regression of section 12.3.5 and a synthesis run. The slowest test runs
+were review_quantum_shares (three seeds in each build, about 1,900 s of test
+wall time of the 10,000 s that the top-level runs took together, four at a
+time), and the unit mutants each build their unit testbench again. The run
+has not been repeated on eight cores since the compile was split.
+
 The cost of the instrumentation was measured with ``JOBS=2`` on the same
 shared machine, whose load average was 14 to 25 on eight cores. The
 instrumented figures come from the run of ``make coverage JOBS=2`` in section
