@@ -350,7 +350,7 @@ module tb_cxs_ingress;
   endfunction
 
   task automatic check_slot(int idx, exp_slot_t e, string what);
-    slot_t s = q_slots[idx];
+    slot_t s = q_view[idx];
     string tag;
     tag = $sformatf("%s slot %0d", what, idx);
     check(s.tag.pkt_start == e.start, {tag, " start"});
@@ -946,6 +946,111 @@ module tb_cxs_ingress;
     take(1);
   endtask
 
+  // A 14-slot take that ends inside a spilled group, driven in the clock of a
+  // quarantine clear. The clear keeps the queue and applies the take, so the
+  // head moves on by exactly 14 slots and the rest of the group stays whole.
+  task automatic test_clear_spilled_take();
+    int                total = 44;
+    logic [DATA_W-1:0] flit;
+    exp_slot_t         e[$];
+    int                spill_last;
+    int                next;
+    int                left;
+    int                n;
+    int                group_end;
+    bit                kept;
+    activate("clear spill: activation");
+    idle(4);
+
+    // One packet, one group
+    flit = pattern(501);
+    send_flit(flit, cntl_word(1, 0, 0, 0, 1, 0, 4 * S - 1, 0), 3'd1, 1'b1);
+    for (int i = 0; i < int'(S); i++) begin
+      e.push_back(exp(i == 0, i == int'(S) - 1, 3, 0, i == int'(S) - 1, 1, flit, i));
+    end
+
+    // Spilled group: one packet of 18 slots, ending at word 5 of its last flit
+    for (int f = 0; f < int'(16 / S); f++) begin
+      flit = pattern(510 + f);
+      send_flit(flit, (f == 0) ? cntl_word(1, 0, 0, 0, 0, 0, 0, 0) : '0, 3'd2, 1'b0);
+      for (int i = 0; i < int'(S); i++) e.push_back(exp(f == 0 && i == 0, 0, 0, 0, 0, 2, flit, i));
+    end
+    flit = pattern(510 + 16 / S);
+    send_flit(flit, cntl_word(0, 0, 0, 0, 1, 0, 5, 0), 3'd2, 1'b1);
+    e.push_back(exp(0, 0, 0, 0, 0, 2, flit, 0));
+    e.push_back(exp(0, 1, 1, 0, 1, 2, flit, 1));
+    spill_last = e.size() - 1;
+
+    // Two packets in one group, then one-flit groups up to 44 slots, so that
+    // half of the view after the take is read from the store
+    flit = pattern(520);
+    send_flit(flit, cntl_word(3, 0, 1, 0, 3, 0, 3, 7), 3'd5, 1'b1);
+    e.push_back(exp(1, 1, 3, 0, 0, 5, flit, 0));
+    e.push_back(exp(1, 1, 3, 0, 1, 5, flit, 1));
+    for (int f = 0; e.size() < total; f++) begin
+      flit = pattern(530 + f);
+      send_flit(flit, cntl_word(1, 0, 0, 0, 1, 0, 4 * S - 1, 0), 3'd3, 1'b1);
+      for (int i = 0; i < int'(S); i++) begin
+        e.push_back(exp(i == 0, i == int'(S) - 1, 3, 0, i == int'(S) - 1, 3, flit, i));
+      end
+    end
+    idle(3);
+
+    // The take chosen from this view ends inside the spilled group
+    check(int'(q_count) == total, $sformatf("clear spill: %0d slots queued (saw %0d)", total, q_count));
+    for (int i = 0; i < int'(VIEW_SLOTS); i++) check_slot(i, e[i], "clear spill before");
+    check(q_grp_valid && int'(q_grp_len) == S, "clear spill: head group of one flit");
+    check(q_grp_valid_all[PAYLOAD_SLOTS]
+          && int'(q_grp_len_all[PAYLOAD_SLOTS]) == spill_last - int'(PAYLOAD_SLOTS) + 1,
+          "clear spill: the group holding slot 14 continues past the take");
+
+    // Take and clear in one clock, the upstream reset with the port and
+    // requesting again in the first clock after
+    set_req(1'b0, 1'b1);
+    q_take           = TAKE_W'(PAYLOAD_SLOTS);
+    quarantine_clear = 1'b1;
+    @(negedge clk);
+    q_take           = '0;
+    quarantine_clear = 1'b0;
+    credits          = 0;
+    next             = PAYLOAD_SLOTS;
+    check(state == CXS_STOP && !cxsactiveack && !quarantined, "clear spill: port reset by the clear");
+    set_req(1'b1, 1'b0);
+    kept = int'(q_count) == total - next;
+    check(kept, $sformatf("clear spill: count down by exactly %0d (saw %0d)", PAYLOAD_SLOTS, q_count));
+    for (int i = 0; i < int'(VIEW_SLOTS); i++) check_slot(i, e[next+i], "clear spill after");
+    check(q_grp_valid && int'(q_grp_len) == spill_last - next + 1,
+          $sformatf("clear spill: head group is the %0d slots left of the spilled group (valid %0b length %0d)",
+                    spill_last - next + 1, q_grp_valid, q_grp_len));
+    for (int k = 0; k <= int'(PAYLOAD_SLOTS); k++) begin
+      group_end = next + k;
+      while (!e[group_end].grp_end) group_end++;
+      check(q_grp_valid_all[k] && int'(q_grp_len_all[k]) == group_end - next - k + 1,
+            $sformatf("clear spill: group length for a take of %0d in flight", k));
+    end
+
+    // Nothing was open, so the clear pushes no closing slot
+    idle(2);
+    check(int'(q_count) == total - next, $sformatf("clear spill: no slot pushed after the clear (count %0d)", q_count));
+
+    // The rest of the spilled group, then whole groups of up to 14 slots
+    n = spill_last + 1 - next;
+    while (kept && next < total) begin
+      take(n);
+      next += n;
+      left = total - next;
+      kept = int'(q_count) == left;
+      check(kept, $sformatf("clear spill: %0d slots left in the drain (saw %0d)", left, q_count));
+      for (int i = 0; i < left && i < int'(VIEW_SLOTS); i++) check_slot(i, e[next+i], "clear spill drain");
+      n = 0;
+      for (int j = next; j < total && j < next + int'(PAYLOAD_SLOTS); j++) begin
+        if (e[j].grp_end) n = j - next + 1;
+      end
+    end
+    check(next == total && q_count == '0 && !q_grp_valid, "clear spill: every slot drained once");
+    wait_state(CXS_RUN, 50, "clear spill: activation after the clear");
+  endtask
+
   // A flit arrives in DEACTIVATE, then the returns (A4)
   task automatic test_flit_in_deactivate();
     logic [DATA_W-1:0] fa = pattern(91);
@@ -1037,9 +1142,11 @@ module tb_cxs_ingress;
       test_seal_in_store();
       test_beyond_credits();
       test_clear_mid_traffic();
+      test_clear_spilled_take();
     end else begin
       test_no_check();
       test_decode();
+      test_clear_spilled_take();
     end
     deactivate("final deactivation");
     check(max_credits <= int'(CXS_MAX_CREDIT), "never more than 15 credits outstanding");
