@@ -118,9 +118,9 @@ No.   Failing case                                  Severity  Fix               
       7.1.5.3 and the queue would be committed to
       116 slots at n+2. The datasheet did not say
       when the credit leaves the count
-2     Clock c-1: the packer takes 14 slots of port  Low       Sentence added to section 7.1.6.2: the clear keeps  needed: ingress unit test with a 14-slot
-      p, ending inside a spilled group (in_group_r            the slot queue and applies the take of its own      take and a spilled group in the clear
-      set). Clock c: o_q_take is 14 and                       clock, as the logic already does (the queue is      clock. Top test review_quarantine_queued
+2     Clock c-1: the packer takes 14 slots of port  Low       Sentence added to section 7.1.6.2: the clear keeps  Ingress unit test
+      p, ending inside a spilled group (in_group_r            the slot queue and applies the take of its own      (test_clear_spilled_take), top test
+      set). Clock c: o_q_take is 14 and                       clock, as the logic already does (the queue is      review_quarantine_queued
       quarantine_clear reaches the port. Section              emptied only at a link down)
       7.1.6.2 says the clear resets the port, but
       not whether the slot queue is kept and the

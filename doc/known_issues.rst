@@ -164,9 +164,6 @@ The known weaknesses are listed below.
      - The change was reviewed from the datasheet alone (section 9.3).
    * - Design review, registered NAK-sent flag
      - The change was reviewed from the datasheet alone (section 9.3).
-   * - Design review, section 9.3 row 2
-     - Row 2 of section 9.3 still lacks its ingress unit test of a 14-slot take
-       and a spilled group in the clear clock.
    * - Design review, deferred deficit update of the packer
      - The change was reviewed from the datasheet alone (section 9.5).
    * - Design review, flit drain of the retrain request step
