@@ -346,7 +346,9 @@ a flit arriving in DEACTIVATE with the returns after it, CXSVALID and
 CXSCRDRTN parity errors with a packet or a group open, flits dropped and
 counted in quarantine, a violation that seals a group, a flit and a return in
 STOP, a quarantine clear in mid-traffic with a request in the first clock
-after it, and checks that are ignored with ``CXS_CHECK`` = 0. The testbench
+after it, a 14-slot take that ends inside a spilled group in the clock of a
+quarantine clear (all three runs), and checks that are ignored with
+``CXS_CHECK`` = 0. The testbench
 takes as the packer does, one clock after the view it chose from. In every
 clock it checks the count thermometer against the count, and the group length
 for every take in flight against the group ends in the 28-slot view. A group
