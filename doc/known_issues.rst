@@ -18,7 +18,7 @@ seed, with its reason.
 =========================
 
 The targets and sign-off steps that are not met are listed below. The layout
-rows cover every unit, including the two whose layout meets sign-off.
+rows cover every unit, including those whose layout meets sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -39,9 +39,9 @@ rows cover every unit, including the two whose layout meets sign-off.
        router had grown to 17 GB and the CI run of this tree needed the memory.
        The layout has had no second attempt.
    * - make pnr, snz_lane
-     - The unit at its reduced size (DATA_LANES 2 SPARE_LANES 1 BEATS 32) was
-       held before detailed routing while the router of snz_link_rx ran. The
-       layout has had no second attempt.
+     - Met at the reduced size (DATA_LANES 2 SPARE_LANES 1 BEATS 32). make pnr
+       laid out the present RTL (33,764 cells), and the layout meets every
+       sign-off check at both corners.
    * - make pnr, snz_link_tx
      - A run was stopped during placement to free memory. The layout has had
        no second attempt.

@@ -667,11 +667,11 @@ missing.
 Before the clock tree is built the reference pin has no delay, so synthesis
 timing is unchanged. The top level keeps delays measured from its clock pins.
 
-The three units without a finished layout get their own flow settings in the
-plan, given in the table below. They are chosen from the first receive layer
-run (section 11.9.4) and from the flow's variable documentation, and have not
-been run yet. The egress and the link manager keep the settings of their
-passed layouts.
+The link layers and the lane unit get their own flow settings in the plan,
+given in the table below. They are chosen from the first receive layer run
+(section 11.9.4) and from the flow's variable documentation. The lane unit has
+been laid out with them, and the link layers have not. The egress and the
+link manager keep the settings of their passed layouts.
 
 ==================  ============================================  ==============================================
 Unit                Flow settings                                 Reason
@@ -730,7 +730,7 @@ Unit                   Size         Parameters                      Cells       
 ``snz_link_rx``        Whole        Defaults (large)                43,400       No parameter reduces the flit datapath
 ``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
                                                                     8 macros
-``snz_lane``           Reduced      ``DATA_LANES 2 SPARE_LANES 1    33,825       Fewer data lanes, each carrying more beats of
+``snz_lane``           Reduced      ``DATA_LANES 2 SPARE_LANES 1    33,764       Fewer data lanes, each carrying more beats of
                                     BEATS 32``                                   the flit. Every lane keeps its aligner, deskew
                                                                                  FIFO and PRBS checker, and the shift-repair
                                                                                  maps, the deskew control and both beat
@@ -755,7 +755,7 @@ lanes of 32 bits, so their product must be 64. ``BEATS`` must also be a power
 of two no larger than the 32-clock marker period, because the beat is counted
 in the low bits of the marker phase. With one spare lane, 4 data lanes over 16
 beats gave 39,168 cells and 2 data lanes over 32 beats 33,825, and the smaller
-is planned. The transmit side, which holds the flit and its remaining beats in
+is planned. The present RTL gives 33,764 cells at the planned size. The transmit side, which holds the flit and its remaining beats in
 registers, has 17,674 of the 33,825 cells (17,158 with 4 lanes), and each
 lane's aligner has about 2,760, so fewer lanes shrink only the part built per
 lane. At this size the deskew capture is decided from 3 lanes instead of 68,
@@ -795,21 +795,25 @@ buffers, which the RTL does not have.
 11.9.4 Results
 --------------
 
-The layouts below were run one at a time with ``make pnr UNIT=<module>`` at
-the default (large) parameters. The link manager ran with ``NUM_CORES=3`` on
-an 8-core machine shared with other jobs at a load average between 14 and 21,
-and the egress with ``NUM_CORES=4`` on six cores whose other two carried a
-CI run, so the run times are only a rough guide. Slack is from the final timing after finishing, with
+The layouts below were run one at a time, the egress and the link manager
+with ``make pnr UNIT=<module>`` at the default (large) parameters and the lane
+unit with ``NUM_CORES=8 make pnr PNR_ONLY=snz_lane_reduced`` from its plan
+row. The link manager ran with ``NUM_CORES=3`` on an 8-core machine shared
+with other jobs at a load average between 14 and 21, and the egress with
+``NUM_CORES=4`` on six cores whose other two carried a CI run. The lane unit
+ran on an 8-core machine that carried only unit testbench builds at two jobs
+in its first 25 minutes, so the run times are only a rough guide. Slack is from the final timing after finishing, with
 parasitics extracted from the routed layout. Every slack is in picoseconds,
 given as worst and total negative slack.
 
-==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
-Unit                Util.  Die          WC setup      WC hold       BC setup      BC hold       Unrouted  DRC  Time
-                    (%)    (um)                                                                 nets           (min)
-==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
-``snz_cxs_egress``  45.1   46.2 x 46.2  +91.8 / 0.0   +77.9 / 0.0   +177.9 / 0.0  +27.2 / 0.0   0         0    17
-``snz_link_mgr``    42.0   70.1 x 70.1  +70.2 / 0.0   +54.3 / 0.0   +169.2 / 0.0  +26.7 / 0.0   0         0    120
-==================  =====  ===========  ============  ============  ============  ============  ========  ===  =====
+======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
+Unit                    Util.  Die            WC setup     WC hold      BC setup      BC hold      Unrouted  DRC  Time
+                        (%)    (um)                                                                nets           (min)
+======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
+``snz_cxs_egress``      45.1   46.2 x 46.2    +91.8 / 0.0  +77.9 / 0.0  +177.9 / 0.0  +27.2 / 0.0  0         0    17
+``snz_link_mgr``        42.0   70.1 x 70.1    +70.2 / 0.0  +54.3 / 0.0  +169.2 / 0.0  +26.7 / 0.0  0         0    120
+``snz_lane`` (reduced)  43.5   115.8 x 115.8  +92.5 / 0.0  +71.6 / 0.0  +174.6 / 0.0  +20.9 / 0.0  0         0    110
+======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
 
 The egress layout of the present RTL (4,476 cells) passes every check of
 section 11.9.1. Its worst setup path is the registered state output
@@ -828,6 +832,16 @@ left 3,657 violations after its first pass and none after its last. The first
 attempt, with ``NUM_CORES=2`` on a more heavily loaded machine, was stopped
 after 74 minutes in the second pass of detailed routing.
 
+The lane layout at its reduced size passes every check of section 11.9.1 in
+its second attempt, with the settings of its plan row (section 11.9.2). Its
+worst setup and hold paths are both registered receive flit outputs
+(``o_rx_flit``), +92.5 ps at ``WC`` and +20.9 ps at ``BC``. Detailed routing
+ran 65 of the 110 minutes with 5 threads and left 8,622 violations after its
+first pass, then 1,016, 481, 23, 1 and 1, and none after its last. The run
+peaked at 13.6 GB, in detailed routing. The first attempt, with
+``NUM_CORES=3``, was held before detailed routing while the router of the
+receive link layer ran.
+
 The units below have not been laid out to the end.
 
 .. list-table::
@@ -843,11 +857,6 @@ The units below have not been laid out to the end.
        17 GB and a CI run needed the memory
    * - ``snz_link_tx``
      - A run was stopped during placement to free memory
-   * - ``snz_lane``
-     - Run at its reduced size with ``NUM_CORES=3``, held before detailed
-       routing while the router of the receive link layer ran, because the two
-       routers do not fit in 23 GB together. Its detailed routing had not
-       finished when this section was written
    * - ``snz_cxs_ingress``
      - Not laid out in this release. Its ``make synth-unit`` timing stands in
        (section 11.9.3)
