@@ -30,8 +30,8 @@ rows cover every unit, including those whose layout meets sign-off.
      - Met. make pnr laid out the present RTL (4,476 cells), and the layout
        meets every sign-off check at both corners.
    * - make pnr, snz_link_mgr
-     - make pnr has laid out the unit on the RTL before its transmit retrain
-       output, and it meets every sign-off check at both corners.
+     - Met. make pnr laid out the present RTL (13,526 cells), and the layout
+       meets every sign-off check at both corners.
    * - make pnr, snz_link_rx
      - The run of the whole unit (43,400 cells) reached detailed routing, which
        left 9,017 violations after its first pass and 2,406 at 90 percent of its

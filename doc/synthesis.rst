@@ -709,7 +709,7 @@ because routing time and memory grow with the cell count. Each layout is one
 row of ``syn/pnr_plan.txt`` with the module, the tag of its folder, its
 parameters and its flow settings.
 
-The egress (4,476 cells) and the link manager (13,584 cells) are under the
+The egress (4,476 cells) and the link manager (13,526 cells) are under the
 limit and are laid out whole. The two link layers are laid out whole above it
 (43,400 and 50,020 cells), because most of each is the 2048-bit flit datapath,
 which no parameter reduces. Their only parameter, the retry depth, sets a
@@ -717,8 +717,10 @@ sequence constant in the receive layer and the depth of the 8 retry buffer
 macros in the transmit layer, whose small build has 50,048 cells.
 
 The table below gives the layout size of every unit. The cell counts of the
-lane unit, the ingress and the packer are from the synthesis step of the flow
-alone (below), and the others are those of ``make synth-unit`` in section 11.5.
+link manager, the lane unit, the ingress and the packer are from the synthesis
+step of the flow alone (below), and the others are those of ``make
+synth-unit`` in section 11.5. The link manager count is of the present RTL,
+where section 11.5 has 13,584 cells from the RTL before its last change.
 The ingress count is the same in both. The packer count is of the present RTL,
 where section 11.5 has 111,841 cells from the RTL before its last change.
 
@@ -726,7 +728,7 @@ where section 11.5 has 111,841 cells from the RTL before its last change.
 Unit                   Size         Parameters                      Cells        Reason
 =====================  ===========  ==============================  ===========  ==============================================
 ``snz_cxs_egress``     Whole        Defaults (large)                4,476        Under 40,000 cells
-``snz_link_mgr``       Whole        Defaults (large)                13,584       Under 40,000 cells
+``snz_link_mgr``       Whole        Defaults (large)                13,526       Under 40,000 cells
 ``snz_link_rx``        Whole        Defaults (large)                43,400       No parameter reduces the flit datapath
 ``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
                                                                     8 macros
@@ -795,14 +797,13 @@ buffers, which the RTL does not have.
 11.9.4 Results
 --------------
 
-The layouts below were run one at a time, the egress and the link manager
-with ``make pnr UNIT=<module>`` at the default (large) parameters and the lane
-unit with ``NUM_CORES=8 make pnr PNR_ONLY=snz_lane_reduced`` from its plan
-row. The link manager ran with ``NUM_CORES=3`` on an 8-core machine shared
-with other jobs at a load average between 14 and 21, and the egress with
-``NUM_CORES=4`` on six cores whose other two carried a CI run. The lane unit
-ran on an 8-core machine that carried only unit testbench builds at two jobs
-in its first 25 minutes, so the run times are only a rough guide. Slack is from the final timing after finishing, with
+The layouts below were run one at a time. The egress ran with ``make pnr
+UNIT=snz_cxs_egress NUM_CORES=4`` on six cores whose other two carried a CI
+run. The lane unit and the link manager ran from their plan rows with
+``NUM_CORES=8 make pnr PNR_ONLY=<folder>`` on an 8-core machine, which carried
+unit testbench builds at two jobs in the first 25 minutes of the lane run and
+a CI run in the first 35 minutes of the link manager run, so the run times are
+only a rough guide. Slack is from the final timing after finishing, with
 parasitics extracted from the routed layout. Every slack is in picoseconds,
 given as worst and total negative slack.
 
@@ -811,7 +812,7 @@ Unit                    Util.  Die            WC setup     WC hold      BC setup
                         (%)    (um)                                                                nets           (min)
 ======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
 ``snz_cxs_egress``      45.1   46.2 x 46.2    +91.8 / 0.0  +77.9 / 0.0  +177.9 / 0.0  +27.2 / 0.0  0         0    17
-``snz_link_mgr``        42.0   70.1 x 70.1    +70.2 / 0.0  +54.3 / 0.0  +169.2 / 0.0  +26.7 / 0.0  0         0    120
+``snz_link_mgr``        41.9   70.2 x 70.2    +62.3 / 0.0  +53.8 / 0.0  +162.2 / 0.0  +26.4 / 0.0  0         0    46
 ``snz_lane`` (reduced)  43.5   115.8 x 115.8  +92.5 / 0.0  +71.6 / 0.0  +174.6 / 0.0  +20.9 / 0.0  0         0    110
 ======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
 
@@ -825,12 +826,14 @@ core area after finishing, against 40 % at the floorplan. The layout of the
 former egress RTL (5,534 cells) had also passed, with +50.5 ps setup on the
 pop exception from ``i_str_slots`` to ``o_str_pop`` and +23.1 ps hold.
 
-The link manager layout passes every check of section 11.9.1 in its second
-attempt, run with ``NUM_CORES=3`` on the RTL before the transmit retrain
-output was added (13,562 cells; the output adds 22 cells). Detailed routing
-left 3,657 violations after its first pass and none after its last. The first
-attempt, with ``NUM_CORES=2`` on a more heavily loaded machine, was stopped
-after 74 minutes in the second pass of detailed routing.
+The link manager layout of the present RTL (13,526 cells) passes every check
+of section 11.9.1. Its worst setup path is a registered transmit fail map
+output (``o_tx_fail_map``, +62.3 ps at ``WC``), and its worst hold path a
+registered sideband output (``o_sb_tx_data``, +26.4 ps at ``BC``). Detailed
+routing took 19 of the 46 minutes and left 3,515 violations after its first
+pass, then 487, 301, 6, 1 and 1, and none after its last. The run peaked at
+6.9 GB. An earlier layout of the RTL before the transmit retrain output had
+also passed, with ``NUM_CORES=3`` (+70.2 ps setup and +26.7 ps hold).
 
 The lane layout at its reduced size passes every check of section 11.9.1 in
 its second attempt, with the settings of its plan row (section 11.9.2). Its
