@@ -802,8 +802,8 @@ UNIT=snz_cxs_egress NUM_CORES=4`` on six cores whose other two carried a CI
 run. The lane unit and the link manager ran from their plan rows with
 ``NUM_CORES=8 make pnr PNR_ONLY=<folder>`` on an 8-core machine, which carried
 unit testbench builds at two jobs in the first 25 minutes of the lane run and
-a CI run in the first 35 minutes of the link manager run, so the run times are
-only a rough guide. Slack is from the final timing after finishing, with
+a CI run from the 4th to the 23rd minute of the link manager run, so the run
+times are only a rough guide. Slack is from the final timing after finishing, with
 parasitics extracted from the routed layout. Every slack is in picoseconds,
 given as worst and total negative slack.
 
