@@ -4,7 +4,8 @@
 
 The architecture was reviewed before design work began, a second set of cases
 was raised against the plan later, and two sets of three later changes to the
-architecture were reviewed in the same way. Each row gives the failing case,
+architecture were reviewed in the same way. The plan of FEC mode (section 13)
+was reviewed before its design began. Each row gives the failing case,
 its severity, the fix or the reason for none, and the test or run that covers
 it. Section 10 lists what is still open.
 
@@ -304,4 +305,52 @@ No.   Failing case                                  Severity  Fix               
       fails, but a check of defined bits against
       that table would call the release fields
       undefined
+====  ============================================  ========  ==================================================  ========================================
+
+9.6 FEC mode review
+===================
+
+The plan of FEC mode was reviewed against the requirements and the
+architecture alone, before any of its design work. The findings continue the
+numbering of section 9.1 and are listed below. Section 13 holds each fix.
+None of the tests or runs named here exists yet, and FEC mode is listed in
+section 10.3.
+
+====  ============================================  ========  ==================================================  ========================================
+No.   Failing case                                  Severity  Fix                                                 Test or run
+====  ============================================  ========  ==================================================  ========================================
+14    Large build, saturated, no errors, PHY delay  High      FEC builds number flits modulo 512, with bit 8 of   Top tests fec_f1 in both FEC builds and
+      of CRC mode. The FEC stages add about six               sequence and acknowledge in the header extension,   fec_timer_behind (large), not yet built
+      clocks to the acknowledgment loop, so the               and RETRY_DEPTH is 256 (large) and 64 (small).
+      window of 128 fills 6 to 8 clocks before                Section 13.6.1
+      each acknowledge and goodput falls to about
+      76.5% of raw, below F1. A window above 128
+      is unsafe with 8-bit numbers, because a
+      timer replay of e - 136 is 120 ahead modulo
+      256 and is delivered twice
+15    Large build, one lane stuck. Every flit has   High      Per logical lane, a count of consecutive flits      Top test fec_stuck_lane (large), not yet
+      one bad byte per codeword and all are                   with a corrected symbol on that lane requests a     built
+      corrected, so no flit is bad and no retrain             retrain at LANE_CORRECTION_THRESHOLD, and the
+      rule fires. The codewords have no correction            retrain's PRBS step maps the spare. Section 13.7
+      left, and at 1e-5 per bit about 2% of flits
+      become bad, which leaves goodput near 28% of
+      error-free
+16    Flits 10, 40 and 90 are lost within one       Medium    Only a head replay, one that starts at the oldest   Top tests fec_losses_one_trip (no
+      round trip. Each is requested as its own run            unacknowledged flit, counts toward                  retrain) and fec_lost_head_replay (one
+      while the acknowledge stays at 9, so three              retrain_threshold, and it counts without progress   retrain), not yet built
+      replays count without progress and a                    only with no acknowledge progress since the
+      retrain_threshold of 3 retrains the link                previous head replay. Section 13.6.5
+17    The receive replay buffer in two one-port     Low       The buffer is built from 1R1W register-file macros  Top test fec_backlog_replay with the
+      banks by sequence parity. Flit 13 is read               behind the two-port wrapper snz_ram_2p. Section     buffer assertions, and synthesis with
+      for delivery while the replay of 21 arrives             13.9.3                                              the macros. Neither is built or run yet
+      and must be written to the same bank. Any
+      bank count collides for a write at a
+      distance from the read that is a multiple of
+      the bank count
+18    A FEC build linked to a released adapter      Low       Only FEC builds check the mode, in flag bit 3 of    Top test fec_mode_mismatch (a FEC build
+      sees mode 0 and takes the link down with the            the HELLO, which released adapters ignore. The FEC  against a FEC = 0 build), not yet built
+      new cause. The released adapter has no mode             build goes down on every HELLO of the other mode
+      field, so it cannot report the mismatch                 and never latches its tag, so the released adapter
+                                                              waits in HANDSHAKE, which has no timeout, and
+                                                              neither side reaches ACTIVE. Section 13.8
 ====  ============================================  ========  ==================================================  ========================================

@@ -23,3 +23,4 @@ Snezka-D2D datasheet
    known_issues
    synthesis
    verification
+   fec

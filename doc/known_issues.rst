@@ -99,6 +99,9 @@ The missing features and tests are listed below.
        unconnected, so the bad-flit run is checked at the top level only.
    * - Top-level register tests
      - The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
+   * - FEC mode
+     - FEC mode is specified in section 13 and not yet built. There is no
+       RTL, no ``FEC`` parameter and no test of it.
 
 10.4 Weaknesses
 ===============
