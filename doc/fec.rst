@@ -266,9 +266,10 @@ A bad flit is counted and nothing else happens. Its acknowledge, NAK run and
 freed counts are not taken, and what it lost shows up as missing numbers
 when the next good flit arrives.
 
-The bad flits of this section are the flits with a bad CRC of section 4.6,
-so a run of ``bad_flit_threshold`` consecutive bad flits starts a retrain
-as in CRC mode, and ``crc_error`` is raised for each of them.
+The bad flits of this section are the flits with a bad CRC of sections 4.6
+and 5.4, and its good flits are those with a good CRC there, so a run of
+``bad_flit_threshold`` consecutive bad flits starts a retrain as in CRC
+mode, and ``crc_error`` is raised for each of them.
 
 13.6 Selective replay
 =====================
@@ -425,12 +426,12 @@ build this costs a flit only when the replay becomes due in a tick clock.
 
 The replay timer counts clocks while data flits are outstanding, the link is
 up and no retrain is in progress. Acknowledge progress clears it, and so
-does every head replay (below), its own expiry included. When it reaches
-``replay_timeout`` it expires: the expiry is counted in REPLAY_TIMEOUTS and
-in REPLAYS, raises the replay_timeout interrupt, and makes a timer replay
-due. A timer replay sends one flit, the oldest unacknowledged flit at the
-time it is chosen, and none if nothing is outstanding by then. An expiry
-while a timer replay is still due leaves one replay due.
+does every head replay (below), its own expiry included. It expires when it
+reaches ``replay_timeout``. The expiry is counted in REPLAY_TIMEOUTS and in
+REPLAYS, raises the replay_timeout interrupt, and makes a timer replay due.
+A timer replay sends one flit, the oldest unacknowledged flit at the time it
+is chosen, and none if nothing is outstanding by then. An expiry while a
+timer replay is still due leaves one replay due.
 
 13.6.5 Replays without progress
 -------------------------------
