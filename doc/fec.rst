@@ -39,8 +39,8 @@ consecutive corrections per lane and holds the new registers.
 
 The unpacker, the lane unit and the CXS ports are unchanged, and so are the
 remote credit pools (section 4.2) and the training and retrain sequence
-(section 5). The registers of section 6 keep their addresses, and section
-13.10 adds registers and gives the counters that count differently. In FEC
+(section 5). The registers of section 6 keep their addresses. Section 13.10
+gives the new registers and the counters that count differently. In FEC
 builds the rules of this section replace the slot use of section 3.1, the
 sequence and acknowledge rules of section 4.3, the NAK, replay and discard
 rules of section 4.5 and the replay counting of section 5.4. Every other
