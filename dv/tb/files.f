@@ -7,6 +7,7 @@ dv/tb/snz_tb_pkg.sv
 dv/tb/snz_tb_phy.sv
 dv/tb/tb_top.sv
 dv/tb/snz_tb_crc.c
+dv/tb/snz_tb_fec.c
 dv/formal/sva/snz_cxs_ingress_sva.sv
 dv/formal/sva/snz_cxs_ingress_queue_sva.sv
 dv/formal/sva/snz_cxs_egress_sva.sv

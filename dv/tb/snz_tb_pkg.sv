@@ -15,6 +15,20 @@ package snz_tb_pkg;
   import "DPI-C" function int unsigned snz_tb_crc32(input bit [2015:0] bits);
   import "DPI-C" function int unsigned snz_tb_crc32_str(input string text);
 
+  // ---------------------------------------------------------------------------
+  // FEC code
+  // ---------------------------------------------------------------------------
+  // Codeword c has its status in bits 2c+1:2c and its corrected position in
+  // bits 6c+5:6c. Syndromes hold S0 of codeword c in byte 2c, S1 in byte 2c+1.
+  localparam bit [1:0] FEC_CLEAN         = 2'd0;
+  localparam bit [1:0] FEC_CORRECTED     = 2'd1;
+  localparam bit [1:0] FEC_UNCORRECTABLE = 2'd2;
+
+  import "DPI-C" function void snz_tb_fec_encode(input bit [2047:0] data, output bit [2047:0] flit);
+  import "DPI-C" function void snz_tb_fec_syndromes(input bit [2047:0] flit, output bit [63:0] syndromes);
+  import "DPI-C" function void snz_tb_fec_decode(input bit [2047:0] flit, output bit [2047:0] corrected,
+                                                 output bit [7:0] status, output bit [23:0] positions);
+
   localparam bit [31:0] ALIGN_MARKER = 32'hB4E1_7C2D;
   localparam int unsigned MAX_PORTS  = 4;
   localparam int unsigned MAX_LANES  = 68;
