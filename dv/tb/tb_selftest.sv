@@ -63,6 +63,257 @@ module tb_selftest #(
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // FEC code, bitwise against the DPI code
+  // ---------------------------------------------------------------------------
+  // Shift and add, reduced by x^8 + x^4 + x^3 + x^2 + 1
+  function automatic bit [7:0] rs_mul(bit [7:0] a, bit [7:0] b);
+    bit [7:0] product;
+    product = '0;
+    for (int k = 7; k >= 0; k--) begin
+      product = {product[6:0], 1'b0} ^ (product[7] ? 8'h1D : 8'h00);
+      if (b[k]) product ^= a;
+    end
+    return product;
+  endfunction
+
+  function automatic bit [7:0] rs_power(bit [7:0] base, int unsigned exponent);
+    bit [7:0] result;
+    result = 8'h01;
+    repeat (exponent) result = rs_mul(result, base);
+    return result;
+  endfunction
+
+  function automatic bit [7:0] rs_inverse(bit [7:0] a);
+    return rs_power(a, 254);
+  endfunction
+
+  function automatic bit [7:0] rs_symbol(bit [2047:0] flit, int unsigned c, int unsigned j);
+    return flit[32*j+8*c+:8];
+  endfunction
+
+  // S0 by direct sum, S1 by Horner from symbol 63 down, packed {S1, S0}
+  function automatic bit [15:0] rs_syndromes(bit [2047:0] flit, int unsigned c);
+    bit [7:0] sum;
+    bit [7:0] weighted;
+    sum      = '0;
+    weighted = '0;
+    for (int j = 63; j >= 0; j--) begin
+      sum ^= rs_symbol(flit, c, j);
+      weighted = rs_mul(weighted, 8'h02) ^ rs_symbol(flit, c, j);
+    end
+    return {weighted, sum};
+  endfunction
+
+  // With A and B the syndromes of the flit with zero parity, the parity
+  // satisfies p58 + p59 = A and p58 + alpha * p59 = B / alpha^58, so
+  // p59 = (A + B / alpha^58) / (1 + alpha). Packed {p59, p58}.
+  function automatic bit [15:0] rs_parity(bit [2047:0] flit, int unsigned c);
+    bit [15:0] sums;
+    bit [7:0]  high;
+    flit[32*58+8*c+:8] = '0;
+    flit[32*59+8*c+:8] = '0;
+    sums = rs_syndromes(flit, c);
+    high = rs_mul(sums[7:0] ^ rs_mul(sums[15:8], rs_inverse(rs_power(8'h02, 58))), rs_inverse(8'h03));
+    return {high, sums[7:0] ^ high};
+  endfunction
+
+  // CRC with zero parity, then the parity
+  function automatic bit [2047:0] rs_encode(bit [2047:0] data);
+    bit [2047:0] flit;
+    flit = data;
+    for (int c = 0; c < 4; c++) begin
+      flit[32*58+8*c+:8] = '0;
+      flit[32*59+8*c+:8] = '0;
+    end
+    flit[2047:2016] = crc32_reference(flit[2015:0]);
+    for (int c = 0; c < 4; c++) {flit[32*59+8*c+:8], flit[32*58+8*c+:8]} = rs_parity(flit, c);
+    return flit;
+  endfunction
+
+  // The decode rule, with log(S1) - log(S0) found by stepping S0 through
+  // the powers of alpha
+  function automatic void rs_expect(bit [2047:0] flit, int unsigned c, output bit [1:0] status,
+                                    output int unsigned position, output bit [2047:0] corrected);
+    bit [15:0] syndromes;
+    bit [7:0]  step;
+    syndromes = rs_syndromes(flit, c);
+    status    = FEC_UNCORRECTABLE;
+    position  = 0;
+    corrected = flit;
+    if (syndromes == '0) status = FEC_CLEAN;
+    if (syndromes[7:0] == '0 || syndromes[15:8] == '0) return;
+    step = syndromes[7:0];
+    for (int j = 0; j < 255; j++) begin
+      if (step == syndromes[15:8]) begin
+        if (j < 64) begin
+          status   = FEC_CORRECTED;
+          position = j;
+          corrected[32*j+8*c+:8] ^= syndromes[7:0];
+        end
+        return;
+      end
+      step = rs_mul(step, 8'h02);
+    end
+  endfunction
+
+  // Decimal numbers only, so that failures of one kind are counted together
+  function automatic string rs_outcome(bit [7:0] status, bit [23:0] positions);
+    string text;
+    text = "";
+    for (int c = 0; c < 4; c++) begin
+      if (c != 0) text = {text, ", "};
+      case (status[2*c+:2])
+        FEC_CLEAN:     text = {text, "clean"};
+        FEC_CORRECTED: text = {text, $sformatf("corrected at %0d", positions[6*c+:6])};
+        default:       text = {text, $sformatf("status %0d", status[2*c+:2])};
+      endcase
+    end
+    return text;
+  endfunction
+
+  function automatic bit [2047:0] random_flit(snz_tb_rng rng);
+    bit [2047:0] flit;
+    for (int i = 0; i < 64; i++) flit[32*i+:32] = rng.next();
+    return flit;
+  endfunction
+
+  function automatic bit [7:0] random_symbol(snz_tb_rng rng);
+    return 8'(rng.range(1, 255));
+  endfunction
+
+  task automatic fec_checks(snz_tb_cfg cfg);
+    snz_tb_rng   rng;
+    bit [2047:0] data;
+    bit [2047:0] flit;
+    bit [2047:0] damaged;
+    bit [2047:0] fixed;
+    bit [2047:0] expected;
+    bit [2047:0] restored;
+    bit [63:0]   syndromes;
+    bit [7:0]    status;
+    bit [23:0]   positions;
+    bit [7:0]    power;
+    int unsigned order;
+    int unsigned outcomes [3];
+
+    rng = new(cfg.seed, 11);
+
+    // Field
+    snz_tb_log::check(rs_power(8'h02, 8) == 8'h1D, "fec: alpha^8 is not x^4+x^3+x^2+1");
+    power = 8'h01;
+    order = 0;
+    for (int i = 1; i <= 255 && order == 0; i++) begin
+      power = rs_mul(power, 8'h02);
+      if (power == 8'h01) order = i;
+    end
+    snz_tb_log::check(order == 255, $sformatf("fec: alpha has order %0d, not 255", order));
+
+    // Encoded flits against the bitwise encoder
+    repeat (200) begin
+      data = random_flit(rng);
+      snz_tb_fec_encode(data, flit);
+      expected = rs_encode(data);
+      snz_tb_log::check(flit[1855:0] == data[1855:0] && flit[2015:1920] == data[2015:1920],
+                        "fec: encoder changed a data byte");
+      snz_tb_log::check(flit[2047:2016] == expected[2047:2016],
+                        $sformatf("fec: CRC %0d, the bitwise CRC with zero parity gives %0d",
+                                  flit[2047:2016], expected[2047:2016]));
+      snz_tb_log::check(flit[1919:1856] == expected[1919:1856],
+                        $sformatf("fec: parity %0d, the closed form gives %0d",
+                                  flit[1919:1856], expected[1919:1856]));
+      snz_tb_fec_syndromes(flit, syndromes);
+      snz_tb_log::check(syndromes == '0, $sformatf("fec: DPI syndromes %0d of an encoded flit", syndromes));
+      for (int c = 0; c < 4; c++) begin
+        snz_tb_log::check(rs_syndromes(flit, c) == '0,
+                          $sformatf("fec: bitwise syndromes of codeword %0d of an encoded flit not zero", c));
+      end
+      snz_tb_fec_decode(flit, fixed, status, positions);
+      snz_tb_log::check(fixed == flit && status == '0 && positions == '0,
+                        $sformatf("fec: encoded flit decoded as %s", rs_outcome(status, positions)));
+    end
+
+    // Random flits against the decode rule
+    repeat (200) begin
+      damaged = random_flit(rng);
+      snz_tb_fec_syndromes(damaged, syndromes);
+      snz_tb_fec_decode(damaged, fixed, status, positions);
+      restored = damaged;
+      for (int c = 0; c < 4; c++) begin
+        bit [1:0]    want_status;
+        int unsigned want_position;
+        snz_tb_log::check(syndromes[16*c+:16] == rs_syndromes(damaged, c),
+                          $sformatf("fec: random flit, codeword %0d, DPI syndromes %0d, bitwise %0d",
+                                    c, syndromes[16*c+:16], rs_syndromes(damaged, c)));
+        rs_expect(restored, c, want_status, want_position, restored);
+        snz_tb_log::check(status[2*c+:2] == want_status && positions[6*c+:6] == 6'(want_position),
+                          $sformatf("fec: random flit, codeword %0d decoded as %0d at %0d, the rule gives %0d at %0d",
+                                    c, status[2*c+:2], positions[6*c+:6], want_status, want_position));
+      end
+      snz_tb_log::check(fixed == restored, "fec: random flit corrected differently from the rule");
+    end
+
+    // Every single symbol error
+    flit = rs_encode(random_flit(rng));
+    for (int c = 0; c < 4; c++) begin
+      for (int j = 0; j < 64; j++) begin
+        for (int v = 1; v < 256; v++) begin
+          damaged = flit;
+          damaged[32*j+8*c+:8] ^= 8'(v);
+          snz_tb_fec_decode(damaged, fixed, status, positions);
+          snz_tb_log::check(fixed == flit && status == 8'(FEC_CORRECTED) << (2 * c)
+                            && positions == 24'(j) << (6 * c),
+                            $sformatf("fec: error %0d in codeword %0d symbol %0d decoded as %s%s",
+                                      v, c, j, rs_outcome(status, positions), fixed == flit ? "" : ", flit not restored"));
+        end
+      end
+    end
+
+    // Every pair of symbols in one codeword, a tenth with equal errors
+    outcomes = '{default: 0};
+    for (int c = 0; c < 4; c++) begin
+      flit = rs_encode(random_flit(rng));
+      for (int i = 0; i < 64; i++) begin
+        for (int j = i + 1; j < 64; j++) begin
+          bit [1:0]    want_status;
+          int unsigned want_position;
+          bit [7:0]    first;
+          bit [7:0]    second;
+          first   = random_symbol(rng);
+          second  = rng.percent(10) ? first : random_symbol(rng);
+          damaged = flit;
+          damaged[32*i+8*c+:8] ^= first;
+          damaged[32*j+8*c+:8] ^= second;
+          snz_tb_fec_decode(damaged, fixed, status, positions);
+          rs_expect(damaged, c, want_status, want_position, expected);
+          outcomes[status[2*c+:2]]++;
+          snz_tb_log::check(status[2*c+:2] != FEC_CLEAN,
+                            $sformatf("fec: errors in codeword %0d symbols %0d and %0d decoded clean", c, i, j));
+          snz_tb_log::check(status == 8'(want_status) << (2 * c) && positions == 24'(want_position) << (6 * c)
+                            && fixed == expected,
+                            $sformatf("fec: errors in codeword %0d symbols %0d and %0d decoded as %s, the rule gives status %0d at %0d",
+                                      c, i, j, rs_outcome(status, positions), want_status, want_position));
+        end
+      end
+    end
+    snz_tb_log::info($sformatf("fec: double errors %0d uncorrectable, %0d miscorrected",
+                               outcomes[FEC_UNCORRECTABLE], outcomes[FEC_CORRECTED]));
+
+    // One 32-bit word wholly corrupted, one byte of each codeword
+    flit = rs_encode(random_flit(rng));
+    for (int w = 0; w < 64; w++) begin
+      for (int n = 0; n < 4; n++) begin
+        damaged = flit;
+        if (n == 0) damaged[32*w+:32] = ~damaged[32*w+:32];
+        else for (int c = 0; c < 4; c++) damaged[32*w+8*c+:8] ^= random_symbol(rng);
+        snz_tb_fec_decode(damaged, fixed, status, positions);
+        snz_tb_log::check(fixed == flit && status == 8'b0101_0101 && positions == {4{6'(w)}},
+                          $sformatf("fec: word %0d corrupted, decoded as %s%s",
+                                    w, rs_outcome(status, positions), fixed == flit ? "" : ", flit not restored"));
+      end
+    end
+  endtask
+
   task automatic cxs_loop(snz_tb_cfg cfg);
     snz_tb_cxs_driver    drv;
     snz_tb_cxs_responder rsp;
@@ -301,6 +552,7 @@ module tb_selftest #(
     die_if.rst_n = 1'b0;
     #1;
     if (test_name == "all" || test_name == "crc") crc_checks(cfg);
+    if (test_name == "all" || test_name == "fec") fec_checks(cfg);
     if (test_name == "all" || test_name == "loop") cxs_loop(cfg);
     if (test_name == "all" || test_name == "prbs") prbs_checks(cfg);
     if (test_name == "all" || test_name == "lanes") lane_checks(cfg);
