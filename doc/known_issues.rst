@@ -150,9 +150,12 @@ The known weaknesses are listed below.
    * - Power-up
      - Both resets must be held together for at least three clocks of each
        clock.
-   * - Testbench self-test
-     - tb_selftest checks the testbench's own monitors, runs by the command in
-       section 12 and is not part of make test.
+   * - FEC reference code
+     - The C code of the FEC reference and its SystemVerilog check in the
+       self-test were written from the same reading of the code definition, so
+       an error common to both (byte order, interleave or parity positions)
+       would not be found. Neither has been checked against another
+       implementation or published vectors.
    * - Unit testbenches
      - The unit testbenches were written together with their units, and their
        expected values come from models written from the unit design. Only the

@@ -742,32 +742,119 @@ random value. ``-GSMALL=0`` builds the large build.
 
 The components are checked without the adapter by ``tb_selftest``: the CRC
 path against the zlib check value of ``123456789`` and against a bitwise
-CRC-32, an upstream driver looped back to a downstream responder with its
-packets decoded by a CXS monitor, the PRBS check of the lane monitor against
-a bit-serial PRBS-31 generator and the first word of lane 0 given in section
-3.6, and a behavioral flit transmitter with one failing lane feeding both
-lane monitors. Each part also applies a fault (a misplaced start pointer, a
-broken PRBS word, a PRBS run of 100 clocks, a corrupted flit, acknowledges
-and freed counts held back) and checks that it is flagged.
+CRC-32, the FEC reference code of section 12.5.1, an upstream driver looped
+back to a downstream responder with its packets decoded by a CXS monitor, the
+PRBS check of the lane monitor against a bit-serial PRBS-31 generator and the
+first word of lane 0 given in section 3.6, and a behavioral flit transmitter
+with one failing lane feeding both lane monitors. Each part also applies a
+fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
+clocks, a corrupted flit, acknowledges and freed counts held back) and checks
+that it is flagged.
+
+``make test`` builds and runs the self-test in both builds as the unit
+``selftest`` of ``scripts/run_unit.sh``, from the file list
+``dv/unit/selftest/files.f`` with seed 1, and it is counted with the unit
+results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
 
 .. code-block:: sh
 
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     -CFLAGS -O1 -GSMALL=1 +incdir+dv/tb +incdir+dv/tests dv/tb/snz_tb_if.sv \
-     dv/tb/snz_tb_pkg.sv dv/tb/tb_selftest.sv dv/tb/snz_tb_crc.c \
-     --top-module tb_selftest -LDFLAGS -lz -Mdir build/verif/self_small -o tb_selftest
-   build/verif/self_small/tb_selftest +SEED=1
+   make unit-selftest-small JOBS=3
+   build/unit_selftest_small/obj/tb_selftest +SEED=1 +TEST=fec
+
+12.5.1 FEC reference code
+-------------------------
+
+The specification defines a Reed-Solomon code for a later FEC link mode,
+which the adapter does not implement. ``dv/tb/snz_tb_fec.c`` implements that
+code from its definition, for the lane monitor of that mode, and no test of
+the adapter calls it yet.
+
+Bit ``k`` of flit byte ``b`` is flit bit ``8b+k``. Symbols are elements of
+GF(2^8) with the primitive polynomial x^8 + x^4 + x^3 + x^2 + 1 (0x11D) and
+alpha = 0x02, and bit ``k`` of a byte is the coefficient of x^k. Codeword
+``c`` (0 to 3) holds flit bytes ``4j+c`` as its symbols ``r_j``, ``j`` = 0 to
+63, so every 32-bit word of the flit carries one symbol of each codeword.
+Symbols 58 and 59 (bytes ``232+c`` and ``236+c``) are the parity, chosen so
+that S0 = sum of ``r_j`` and S1 = sum of ``r_j`` alpha^j are both zero. The
+CRC of bytes 0 to 251 is computed with the parity bytes taken as zero and
+written to bytes 252 to 255, and the parity is computed last, so it covers the
+CRC. A codeword with S0 = S1 = 0 is clean. One with both syndromes nonzero and
+``j`` = (log S1 - log S0) mod 255 below 64 is corrected by adding S0 to symbol
+``j``. Any other codeword is uncorrectable.
+
+The C code builds log and antilog tables from the polynomial at its first
+call. Its DPI-C functions are imported in ``snz_tb_pkg`` and are listed below.
+
+========================  ==================================================================
+Function                  Result
+========================  ==================================================================
+``snz_tb_fec_encode``     The flit with CRC and parity filled in. Input bytes 232 to 239
+                          and 252 to 255 are ignored.
+``snz_tb_fec_syndromes``  S0 of codeword ``c`` in byte ``2c`` and S1 in byte ``2c+1`` of a
+                          64-bit value
+``snz_tb_fec_decode``     The corrected flit, the status of codeword ``c`` in bits
+                          ``2c+1:2c`` (``FEC_CLEAN`` 0, ``FEC_CORRECTED`` 1,
+                          ``FEC_UNCORRECTABLE`` 2) and its corrected symbol ``j`` in bits
+                          ``6c+5:6c``, zero unless corrected
+========================  ==================================================================
+
+A correction is reported as codeword and symbol only. The specification does
+not yet give the lane of a symbol, so no lane is derived.
+
+The self-test checks the C code against a second implementation in
+``tb_selftest`` that shares no table with it. It multiplies in GF(2^8) by
+shift and add, forms S0 as a direct sum and S1 by Horner's rule, solves the
+two parity equations in closed form and takes the CRC from the bitwise CRC-32
+of the testbench instead of zlib. With A and B the syndromes of a codeword
+whose parity is zero, the parity is p59 = (A + B alpha^-58) / (1 + alpha) and
+p58 = A + p59. The checks are listed below.
+
+===============  ========================================================  ==========
+Part             Checks                                                    Cases
+===============  ========================================================  ==========
+Field            alpha^8 equals 0x1D and alpha has order 255               2
+Encoder          Random flits encoded by the C code keep their data        200 flits
+                 bytes, carry the bitwise CRC taken with zero parity and
+                 the closed-form parity, have zero syndromes in both
+                 implementations and decode clean
+Decode rule      Random 2048-bit values give the same syndromes in both    200 values
+                 implementations, and the C status, position and
+                 corrected flit equal the rule applied in SystemVerilog
+Single errors    Every codeword, symbol and error value is corrected to    65,280
+                 the original flit and reported at its codeword and
+                 symbol, with the other codewords clean
+Double errors    Every pair of symbols of every codeword, with random      8,064
+                 nonzero errors that are equal in about a tenth of the
+                 cases, is never decoded clean, and its outcome equals
+                 the rule
+Word errors      Every 32-bit word, inverted and with three random         256
+                 nonzero errors in each of its bytes, is corrected in
+                 every codeword at that word's index
+===============  ========================================================  ==========
+
+With seed 1 the FEC part made 85,266 checks in each build, and the whole
+self-test 331,075 in the small build (``make unit-selftest-small``) and
+594,366 in the large build (``make unit-selftest-large``), and none failed. Of the
+double errors, 6,289 were uncorrectable and 1,775 were corrected at a wrong
+symbol, as the rule gives for them. A clean build and run took 54 s (small)
+and 51 s (large) of wall time at ``JOBS=3`` on an eight-core machine shared
+with other work.
+
+A scratch copy of ``snz_tb_fec.c`` with the polynomial 0x12D, which is also
+primitive, was run once and failed the self-test with 75,890 of its FEC
+checks failed, from the parity and the syndromes of the first encoded flit
+on.
 
 12.6 Continuous integration
 ===========================
 
 ``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052, slang
 and Yosys, and then runs ``make -k -j$JOBS`` on lint, elaboration, the unit
-tests, the top-level tests of both builds and the proofs, followed by
-``make mutants`` and ``make coverage-report COV_DIR=build``. It sets
-``COVERAGE=1``, so the unit and top-level testbenches are built instrumented
-once and the coverage report is read from the data files of the same test
-runs. The top-level mutants start from these builds and are instrumented too.
+tests with the testbench self-test, the top-level tests of both builds and the
+proofs, followed by ``make mutants`` and ``make coverage-report
+COV_DIR=build``. It sets ``COVERAGE=1``, so the unit and top-level testbenches
+are built instrumented once and the coverage report is read from the data
+files of the same test runs. The top-level mutants start from these builds and are instrumented too.
 ``JOBS`` defaults to the number of cores and is passed down to every script.
 Each step uses it as follows:
 

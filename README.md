@@ -80,7 +80,7 @@ one per core (`make test JOBS=2`).
 |--------|----------|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt` |
 | `make elab` | Yosys elaboration of both builds, module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
-| `make test` | Unit and top-level tests of both builds, with the summary line |
+| `make test` | Unit tests, the testbench self-test and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
 | `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
 | `make coverage` | Every test of `make test` on instrumented builds in `build/coverage`, then `make coverage-report`: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt`. CI runs its tests instrumented and calls `make coverage-report COV_DIR=build` |
