@@ -157,8 +157,9 @@ The known weaknesses are listed below.
      - The C code of the FEC reference and its SystemVerilog check in the
        self-test were written from the same reading of the code definition, so
        an error common to both (byte order, interleave or parity positions)
-       would not be found. Neither has been checked against another
-       implementation or published vectors.
+       would not be found by comparing them. The only outside values are
+       those of the example of section 13.4.5, which the self-test checks.
+       No published vectors exist for this code.
    * - Unit testbenches
      - The unit testbenches were written together with their units, and their
        expected values come from models written from the unit design. Only the

@@ -764,23 +764,9 @@ results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
 12.5.1 FEC reference code
 -------------------------
 
-The specification defines a Reed-Solomon code for a later FEC link mode,
-which the adapter does not implement. ``dv/tb/snz_tb_fec.c`` implements that
-code from its definition, for the lane monitor of that mode, and no test of
-the adapter calls it yet.
-
-Bit ``k`` of flit byte ``b`` is flit bit ``8b+k``. Symbols are elements of
-GF(2^8) with the primitive polynomial x^8 + x^4 + x^3 + x^2 + 1 (0x11D) and
-alpha = 0x02, and bit ``k`` of a byte is the coefficient of x^k. Codeword
-``c`` (0 to 3) holds flit bytes ``4j+c`` as its symbols ``r_j``, ``j`` = 0 to
-63, so every 32-bit word of the flit carries one symbol of each codeword.
-Symbols 58 and 59 (bytes ``232+c`` and ``236+c``) are the parity, chosen so
-that S0 = sum of ``r_j`` and S1 = sum of ``r_j`` alpha^j are both zero. The
-CRC of bytes 0 to 251 is computed with the parity bytes taken as zero and
-written to bytes 252 to 255, and the parity is computed last, so it covers the
-CRC. A codeword with S0 = S1 = 0 is clean. One with both syndromes nonzero and
-``j`` = (log S1 - log S0) mod 255 below 64 is corrected by adding S0 to symbol
-``j``. Any other codeword is uncorrectable.
+``dv/tb/snz_tb_fec.c`` implements the Reed-Solomon code of FEC mode
+(section 13.4) from its definition, for the lane monitor of that mode. FEC
+mode is not built yet, so no test of the adapter calls it.
 
 The C code builds log and antilog tables from the polynomial at its first
 call. Its DPI-C functions are imported in ``snz_tb_pkg`` and are listed below.
@@ -798,8 +784,8 @@ Function                  Result
                           ``6c+5:6c``, zero unless corrected
 ========================  ==================================================================
 
-A correction is reported as codeword and symbol only. The specification does
-not yet give the lane of a symbol, so no lane is derived.
+A correction is reported as codeword and symbol only. The logical lane of a
+symbol (section 13.4.4) is left to the lane monitor.
 
 The self-test checks the C code against a second implementation in
 ``tb_selftest`` that shares no table with it. It multiplies in GF(2^8) by
@@ -813,6 +799,8 @@ p58 = A + p59. The checks are listed below.
 Part             Checks                                                    Cases
 ===============  ========================================================  ==========
 Field            alpha^8 equals 0x1D and alpha has order 255               2
+Example          The flit, syndromes and outcomes of the example of        6
+                 section 13.4.5
 Encoder          Random flits encoded by the C code keep their data        200 flits
                  bytes, carry the bitwise CRC taken with zero parity and
                  the closed-form parity, have zero syndromes in both
@@ -832,9 +820,9 @@ Word errors      Every 32-bit word, inverted and with three random         256
                  every codeword at that word's index
 ===============  ========================================================  ==========
 
-With seed 1 the FEC part made 85,266 checks in each build, and the whole
-self-test 331,075 in the small build (``make unit-selftest-small``) and
-594,366 in the large build (``make unit-selftest-large``), and none failed. Of the
+With seed 1 the FEC part made 85,272 checks in each build, and the whole
+self-test 331,081 in the small build (``make unit-selftest-small``) and
+594,372 in the large build (``make unit-selftest-large``), and none failed. Of the
 double errors, 6,289 were uncorrectable and 1,775 were corrected at a wrong
 symbol, as the rule gives for them. A clean build and run took 54 s (small)
 and 51 s (large) of wall time at ``JOBS=3`` on an eight-core machine shared

@@ -209,6 +209,29 @@ module tb_selftest #(
     end
     snz_tb_log::check(order == 255, $sformatf("fec: alpha has order %0d, not 255", order));
 
+    // Example flits of the datasheet's Reed-Solomon section
+    snz_tb_fec_encode('0, flit);
+    snz_tb_log::check(flit[2016+:32] == 32'hA663_59F1, "fec: example flit CRC differs from 0xA66359F1");
+    snz_tb_log::check(flit[1856+:64] == 64'hBE75_999D_1816_C06C,
+                      "fec: example flit parity differs from 6C C0 16 18 9D 99 75 BE");
+    damaged = flit;
+    damaged[8*77+:8] ^= 8'h5A;
+    snz_tb_fec_syndromes(damaged, syndromes);
+    snz_tb_log::check(syndromes == 64'h0000_0000_945A_0000,
+                      $sformatf("fec: example byte 77 error, syndromes %0d", syndromes));
+    snz_tb_fec_decode(damaged, fixed, status, positions);
+    snz_tb_log::check(fixed == flit && status == 8'b0000_0100 && positions == 24'(19) << 6,
+                      $sformatf("fec: example byte 77 error decoded as %s", rs_outcome(status, positions)));
+    damaged = flit;
+    damaged[0]  = ~damaged[0];
+    damaged[32] = ~damaged[32];
+    snz_tb_fec_syndromes(damaged, syndromes);
+    snz_tb_log::check(syndromes[15:0] == 16'h0300,
+                      $sformatf("fec: example bytes 0 and 4 error, syndromes %0d", syndromes));
+    snz_tb_fec_decode(damaged, fixed, status, positions);
+    snz_tb_log::check(status == 8'b0000_0010,
+                      $sformatf("fec: example bytes 0 and 4 error decoded as %s", rs_outcome(status, positions)));
+
     // Encoded flits against the bitwise encoder
     repeat (200) begin
       data = random_flit(rng);
