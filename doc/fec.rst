@@ -34,8 +34,8 @@ modulo 512. The receiver keeps good data flits that arrive after a gap in a
 receive replay buffer, delivers them in order once the gap is filled, and
 requests each gap once. The transmitter sends again only the flits
 requested, ahead of new flits. The packer fills at most 13 payload slots per
-flit. The link manager carries the mode in the sideband handshake, counts
-consecutive corrections per lane and holds the new registers.
+flit. The link manager carries the mode in the sideband handshake, keeps a
+correction score per lane and holds the new registers.
 
 The unpacker, the lane unit and the CXS ports are unchanged, and so are the
 remote credit pools (section 4.2) and the training and retrain sequence
@@ -43,8 +43,9 @@ remote credit pools (section 4.2) and the training and retrain sequence
 gives the new registers and the counters that count differently. In FEC
 builds the rules of this section replace the slot use of section 3.1, the
 sequence and acknowledge rules of section 4.3, the NAK, replay and discard
-rules of section 4.5 and the replay counting of section 5.4. Every other
-rule of sections 2 to 6 holds as written.
+rules of section 4.5, the replay counting of section 5.4 and the use of
+flag bit 3 in section 5.5. Every other rule of sections 2 to 6 holds as
+written.
 
 13.2 Build parameter
 ====================
@@ -105,7 +106,8 @@ the bit positions of section 3.2, with the changes below:
   acknowledge bits 19:12 hold bits 7:0 of the acknowledge number. Bit 8 of
   each is in the extension.
 * The NAK bit (header bit 20) is sent as 0 and ignored on receipt.
-* Slot map entry 13 (header bits 218:208) is zero.
+* Slot map entry 13 (header bits 218:208) is sent as zero and ignored on
+  receipt.
 
 13.3.2 Header extension
 -----------------------
@@ -334,37 +336,52 @@ Every good flit is handled in the steps below, in this order.
    ``(h - e) mod 512``, the numbers from the old ``h`` up to ``N - 1`` are
    newly shown and ``h`` becomes ``N``. Those of them that are missing (all
    but a data flit's own number) form one new run, which is counted in
-   SEQ_ERRORS and requested once (section 13.6.3).
-3. A data flit with ``d = 0`` is delivered. One with ``d`` from 1 to
-   RETRY_DEPTH - 1 that is not held is written into the receive replay
-   buffer and held. Any other data flit is a duplicate, dropped and counted
-   in DUPLICATES.
+   SEQ_ERRORS and requested as section 13.6.3 gives.
+3. A data flit whose number is held is a duplicate, at ``d = 0`` as well.
+   Otherwise a data flit with ``d = 0`` is delivered, and one with ``d``
+   from 1 to RETRY_DEPTH - 1 is written into the receive replay buffer and
+   held. Any other data flit is a duplicate. A duplicate is dropped and
+   counted in DUPLICATES.
 
 A good flit finds at most one new run, because every held number lies below
 ``h`` and the numbers it newly shows are consecutive.
 
 The receiver delivers at most one flit per flit cycle. The arriving flit is
-classified against ``e`` as it stands at the start of the flit cycle, and
-then the arriving flit is delivered if ``d = 0``, or otherwise the held flit
-with number ``e`` if there is one, which leaves the held set. Each delivery
-advances ``e`` by one. After a gap is filled the held flits that follow are
-therefore delivered in order, one per flit cycle, while later flits keep
-arriving and are held.
+classified against ``e`` and the held set as they stand at the start of the
+flit cycle. The arriving flit is then delivered if ``d = 0`` and ``e`` is not
+held, and otherwise the held flit with number ``e`` is delivered if there is
+one. When a copy of ``e`` arrives while ``e`` is held, the held copy is
+therefore delivered in that flit cycle. Every delivery removes its number
+from the held set, whichever copy is delivered, and advances ``e`` by one,
+so a held number always lies from ``e`` to ``e + RETRY_DEPTH - 1``. After a
+gap is filled the held flits that follow are delivered in order, one per
+flit cycle, while later flits keep arriving and are held.
 
 13.6.3 NAK requests
 -------------------
 
-Each newly found run is placed in the NAK send queue, which holds four runs
-in arrival order. Every flit sent, data or idle, takes the run at the head of
-the queue into its header extension, and the run leaves the queue (counted in
-SELECTIVE_NAKS_SENT). A flit sent with the queue empty has NAK valid 0.
+Each newly found run is placed in the NAK send queue, except during a
+retrain (below). The queue holds four runs in arrival order. Every flit
+sent, data or idle, takes the run at the head of the queue into its header
+extension, and the run leaves the queue (counted in SELECTIVE_NAKS_SENT). A
+flit sent with the queue empty has NAK valid 0.
 
 The NAK timer counts clocks while ``e`` is missing, the link is ACTIVE and
 no retrain is in progress. It is cleared when ``e`` advances and when it
 fires, and it is held at 0 outside ACTIVE and during a retrain. When it
-reaches ``nak_timeout`` it fires and queues the run that starts at ``e``,
-from ``e`` up to the first held number or ``h - 1``, whichever comes first.
-A run found in the same flit cycle is queued after it.
+reaches ``nak_timeout`` it fires and requests the run that starts at ``e``.
+The run stops before the first held number after ``e``, which it does not
+include, or ends at ``h - 1`` when no number after ``e`` is held. Its NAK
+count is therefore ``(x - e) mod 512`` for the first held number ``x``, or
+``(h - e) mod 512``, and lies from 1 to RETRY_DEPTH.
+
+The timer run is formed from ``e``, ``h`` and the held set as they stand at
+the start of the clock in which the timer fires. The search of the held set
+may be pipelined, so the run is queued in that clock or up to 4 clocks
+later, and timer runs are queued in the order in which the timer fired. A
+timer run is dropped if ``e`` advances in the clock in which the timer fires
+or in any later clock up to the one in which the run would be queued. A run
+found in the clock in which a timer run is queued goes in after it.
 
 Each flit sent takes one run, and each good flit received adds at most one
 found run, so the queue fills only when the NAK timer adds runs faster than
@@ -374,10 +391,11 @@ reaches them. A run is requested once, so a run whose NAK or replay is lost
 is requested again only by the NAK timer when ``e`` reaches it, or replayed
 by the far replay timer when it is the oldest unacknowledged flit.
 
-Entering RETRAIN empties the NAK send queue and clears the NAK timer. While
-the retrain lasts no run is queued, but found runs still become missing
-numbers, because the replay that follows the retrain sends every
-unacknowledged flit.
+Entering RETRAIN empties the NAK send queue, clears the NAK timer and drops
+a timer run that is being formed. While the retrain lasts no run is queued.
+A run found in that time is counted in SEQ_ERRORS and its numbers become
+missing, but it is not requested, because the replay that follows the
+retrain sends every unacknowledged flit.
 
 13.6.4 Transmitter
 ------------------
@@ -398,7 +416,12 @@ A run with no numbers is not queued.
 
 A queued run is counted in REPLAYS. The replay queue holds 16 runs in
 arrival order. A run that finds it full is dropped and counted in
-NAKS_DROPPED, and the receiver's NAK timer recovers it.
+NAKS_DROPPED, and the receiver's NAK timer recovers it. Found runs alone
+cannot fill the queue. Each covers at least one lost flit and arrives no
+faster than those flits were lost, and no new data flit is sent while a run
+is queued. The queue fills when the NAK timer requests the same run again
+and again faster than it is replayed, with a ``nak_timeout`` well below the
+round trip.
 
 The transmitter chooses the flit of each flit cycle in the order below.
 
@@ -410,11 +433,11 @@ The transmitter chooses the flit of each flit cycle in the order below.
 A replay flit carries the slot count, sequence number, slot map and slots
 with which it was first sent, and a fresh acknowledge, extension (with the
 NAK run from the local receiver) and freed counts. Each replay flit is
-counted in FLITS_REPLAYED. Numbers of a queued run that have been
-acknowledged by the time the run reaches them are skipped without using a
-flit cycle, and a run left with no numbers leaves the queue. A timer replay
-that is due while a run is being sent goes between two of the run's flits,
-and the run then continues.
+counted in FLITS_REPLAYED. A number of a queued run is skipped, without
+using a flit cycle, when it is already acknowledged in the clock in which
+the retry buffer read for it would be issued, and a run left with no numbers
+leaves the queue. A timer replay that is due while a run is being sent goes
+between two of the run's flits, and the run then continues.
 
 The retry buffer has one port. A new data flit is written in the clock in
 which it is taken, and a replay flit is read in the clock before its flit
@@ -440,14 +463,21 @@ Losses that are independent of one another each get their own run while the
 acknowledge stands still, so in FEC mode only head replays count toward
 ``retrain_threshold``. A head replay is a replay that starts at the oldest
 unacknowledged flit: a timer expiry, the replay after a retrain, or a
-queued NAK run whose first number is ``u`` when it is taken. Every head
-replay is reported to the link manager as ``replay_start``, with
+queued NAK run whose first number after the clipping of section 13.6.4 is
+``u``, judged in the clock in which the run is received and clipped. Every
+head replay is reported to the link manager as ``replay_start``, with
 ``no_progress`` when the acknowledge has not advanced since the previous
 head replay. The first head replay after the link comes up and the replay
 after a retrain are reported without ``no_progress``, so each starts a new
 count at 1, and the count of section 5.4 works unchanged. A NAK run that
-starts after ``u`` is not reported. A timer expiry and a head NAK run in the
-same clock give one report.
+starts after ``u`` is not reported, and neither is a run dropped at a full
+replay queue. A timer expiry and a head NAK run in the same clock give one
+report. In different clocks they give two reports, and both count toward
+``retrain_threshold``, even when both replay the same flit. With a
+``retrain_threshold`` of 1 or 2 one lost head NAK can therefore start a
+retrain, because the replay timer's expiry and the NAK timer's run of the
+same flit then give two head replays with no acknowledge progress between
+them.
 
 13.6.6 Retrain and link down
 ----------------------------
@@ -455,12 +485,14 @@ same clock give one report.
 On a retrain the receiver keeps ``e``, ``h``, its held flits and so its
 missing numbers, and it goes on delivering held flits in order while the
 retrain lasts. While the transmit link layer is stopped for the retrain
-(section 5.4), the transmitter empties its replay queue, drops a due timer
-replay and ignores arriving NAK runs, which are still counted in
-SELECTIVE_NAKS_RECEIVED. When flits resume it replays every unacknowledged
-flit in order, from ``u`` to ``n - 1``, as one run at the head of the
-queue, if any flit is outstanding. The receiver delivers or holds the flits it was missing and drops
-the others as duplicates.
+(section 5.4), the transmitter empties its replay queue, clears the replay
+timer, drops a due timer replay and ignores arriving NAK runs, which are
+still counted in SELECTIVE_NAKS_RECEIVED. When flits resume it replays every
+unacknowledged flit in order, from ``u`` to ``n - 1``, as one run at the
+head of the queue, if any flit is outstanding. The receiver delivers or
+holds the flits it was missing and drops the others as duplicates. A copy
+that arrives at ``e`` while ``e`` is held is one of them, and the held copy
+is delivered in its place (section 13.6.2).
 
 When the link goes down, the receiver returns ``e`` and ``h`` to 0 and its
 acknowledge to 511, flushes every held flit and empties its NAK send queue,
@@ -481,11 +513,13 @@ The outcome where two events meet in the link layers is given below.
      - Outcome
    * - A NAK run and a timer replay of the same flit
      - The flit is sent by the timer replay and again by the run, unless it
-       has been acknowledged before the run reaches it. The receiver drops
-       the later copy as a duplicate. Both copies count in FLITS_REPLAYED.
+       is skipped as acknowledged (section 13.6.4). The receiver drops the
+       later copy as a duplicate. Both copies count in FLITS_REPLAYED. Both
+       are head replays when they start at ``u``, reported as section
+       13.6.5 gives.
    * - A NAK run overlapping a run already queued
      - Queued as it is. The overlapping numbers are sent again unless they
-       have been acknowledged by then, and the receiver drops them as
+       are skipped as acknowledged, and the receiver drops them as
        duplicates.
    * - A replay arriving during a backlog drain, of a flit already delivered
      - Duplicate, dropped and counted. The drain goes on, one flit per flit
@@ -493,6 +527,11 @@ The outcome where two events meet in the link layers is given below.
    * - A replay arriving during a backlog drain, of a flit that is held
      - Duplicate, dropped and counted. The held copy is delivered in its
        turn.
+   * - A copy arriving at ``d = 0`` while its number is held, after a
+       retrain or during a drain
+     - Duplicate, dropped and counted in DUPLICATES. The held copy is
+       delivered in the same flit cycle and leaves the held set. Neither
+       copy stays held, so the entry cannot stand for a later number.
    * - A replay arriving during a backlog drain, of a missing flit
      - Held, and delivered in its turn. A missing flit at ``e`` cannot
        arrive during a drain, because the drain stops at the first missing
@@ -500,7 +539,8 @@ The outcome where two events meet in the link layers is given below.
    * - A retrain during a backlog
      - Held flits and missing numbers are kept and the drain goes on. The
        replay after the retrain sends every unacknowledged flit, and the
-       receiver keeps only those it was missing.
+       receiver keeps only those it was missing. The copies of held flits
+       are duplicates, and the held copies are delivered in order.
    * - A link down during a backlog
      - Held flits are flushed without a count, and their packets are lost
        with every packet in flight (section 2.6). The egress closes a packet
@@ -519,10 +559,10 @@ The outcome where two events meet in the link layers is given below.
    * - A NAK run that finds the replay queue full
      - Dropped and counted in NAKS_DROPPED. Runs already queued and a due
        timer replay are unchanged.
-   * - A run found, or the NAK timer firing, with the NAK send queue full
+   * - A found run or a timer run that finds the NAK send queue full
      - The run is dropped, and the NAK timer requests it once ``e`` reaches
        it.
-   * - A run found in the same flit cycle as the NAK timer fires
+   * - A run found in the clock in which a timer run is queued
      - The timer run is queued first.
    * - A bad flit during a backlog drain
      - Counted. The drain goes on.
@@ -541,33 +581,46 @@ The outcome where two events meet in the link layers is given below.
 FEC hides a dead lane in the large build. Every flit then gets one corrected
 symbol per codeword, no flit is bad and no retrain starts, while the
 codewords have no correction left for random errors. The receiver therefore
-keeps, for each logical lane, a count of consecutive flits with a corrected
-symbol on that lane. The counts follow the rules below.
+keeps, for each logical lane, a correction score that rises quickly with
+flits corrected on that lane and falls slowly with flits that are not. The
+scores follow the rules below.
 
 * A flit counts toward the rule when it is counted by section 13.5 and the
   link is ACTIVE with no retrain in progress, whether it is good or bad.
-* A counted flit with one or more corrected symbols on a lane adds one to
-  that lane's count (16 bits, saturating), and a counted flit with none
-  clears it.
-* A flit that brings a count to ``lane_correction_threshold`` or past it,
-  where the threshold is not 0, reports one lane correction run. It is
+* A counted flit with one or more corrected symbols on a lane adds 8 to that
+  lane's score, and a counted flit with none subtracts 1, down to 0. A score
+  has 16 bits and saturates at 65535.
+* A lane's run starts when its score leaves 0 and ends when the score
+  returns to 0 or a retrain clears it.
+* A counted flit that leaves a lane's score at ``lane_correction_threshold``
+  or above, where the threshold is not 0, reports one lane correction run
+  unless the lane has already reported in its current run. The run is
   counted in LANE_CORRECTION_RUNS, raises the lane_correction_run interrupt
   and is a local retrain request handled as a bad-flit run (section 5.4).
   Lanes that reach the threshold in the same flit give one report.
-* A lane reports once per run, and its next run starts after a flit without
-  a correction on it, or after a retrain.
-* Entering RETRAIN clears every count, and the counts are zero in every
+* Entering RETRAIN clears every score, and the scores are zero in every
   state other than ACTIVE.
 * A ``lane_correction_threshold`` of 0 turns the rule off.
 
 The retrain's PRBS step marks the dead lane and maps a spare. The reset
-value of the threshold is 32 flits. Random errors at 1e-5 per bit put a
-corrected symbol on a given lane in about 3e-4 of flits, so 32 in a row do
-not happen by chance, and a dead lane is found within 32 flits of traffic.
-A lane stuck at the value that a flit happens to carry on it corrupts no
-symbol of that flit and clears the count. A lane stuck at 0 that carries
-only payload bytes is therefore found only under traffic, as in CRC mode
-(section 4.6).
+value of the threshold is 256, which 32 counted flits in a row with a
+correction on one lane reach. A lane with a correction in more than one
+counted flit in 9 gains on average, so a dead lane is found under any mix of
+data, idle and short flits that corrupts it that often. A lane corrected in
+one counted flit in 9 or fewer, evenly spread, never reaches 256. Random
+errors at 1e-5 per bit put a corrected symbol on a given lane in about
+3.2e-4 of flits in the large build and 1.3e-3 in the small build. A score
+then changes by about -1 per flit on average, and the chance that random
+errors alone bring it to 256 is below 1e-80 per flit. A lane corrupted in
+every data flit, with a data flit in every second flit cycle, reaches 256
+with its 37th data flit, the 73rd counted flit from the first one.
+
+A lane stuck at the value that a flit carries on it corrupts no symbol of
+that flit, and the flit lowers the score. Idle flits have zero payload slots
+and short flits zero unused slots (section 3.1), so a lane stuck at 0 that
+carries only payload bytes is found only under traffic, as in CRC mode
+(section 4.6), and only while more than one counted flit in 9 carries a
+nonzero byte on it.
 
 In the small build a lane carries four symbols of each codeword, so a dead
 lane makes flits bad and is found by the bad-flit run rule of section 4.6.
@@ -575,9 +628,10 @@ lane makes flits bad and is found by the bad-flit run rule of section 4.6.
 13.8 Mode in the handshake
 ==========================
 
-Bit 3 of the flags byte of every sideband message (section 5.5) carries the
-mode. FEC builds send 1. Released adapters and ``FEC = 0`` builds send 0 in
-flag bits 7 to 3 and ignore them on receipt.
+Bit 3 of the flags byte of every sideband message carries the mode. FEC
+builds send 1 there. Released adapters and ``FEC = 0`` builds send it as 0
+and ignore it, as section 5.5 gives for flag bits 7 to 3, and FEC builds
+treat bits 7 to 4 in the same way.
 
 A FEC build checks bit 3 of every HELLO that it receives in HANDSHAKE with a
 good CRC-8, and no other message. A HELLO with bit 3 clear is a mode
@@ -691,7 +745,7 @@ The table lists the new registers with the access types of section 6.3.
 ===============  ==============================  ======  =====
 Address          Name                            Access  Reset
 ===============  ==============================  ======  =====
-0x048            LANE_CORRECTION_THRESHOLD       RW      32
+0x048            LANE_CORRECTION_THRESHOLD       RW      256
 0x128            CORRECTED_FLITS                 WC      0
 0x12C            UNCORRECTABLE_FLITS             WC      0
 0x130            BAD_AFTER_CORRECTION            WC      0
@@ -713,15 +767,16 @@ The new fields of existing and new registers are given below.
 Register                    Bits   Field                      Meaning
 ==========================  =====  =========================  =======================================================
 BUILD                       1      fec                        1 in FEC builds
-LANE_CORRECTION_THRESHOLD   15:0   lane_correction_threshold  Consecutive flits with a correction on one lane that
-                                                              start a retrain (0 turns the rule off)
+LANE_CORRECTION_THRESHOLD   15:0   lane_correction_threshold  Lane correction score that starts a retrain (0 turns
+                                                              the rule off)
 IRQ_STATUS, IRQ_ENABLE      7      mode_mismatch              A HELLO with the other mode took the link down
 IRQ_STATUS, IRQ_ENABLE      28     lane_correction_run        A lane correction run is counted in
                                                               LANE_CORRECTION_RUNS
 ==========================  =====  =========================  =======================================================
 
 BUILD bits 23:0 read 0x044042 in the large FEC build and 0x011023 in the
-small FEC build.
+small FEC build. Bits 31:24 hold the release number as section 6.2 gives, in
+every build with or without FEC.
 
 13.10.3 Counters
 ----------------
@@ -747,8 +802,7 @@ CORRECTED_SYMBOLS[l]         Corrected symbols on logical lane ``l``, up to 4 pe
 
 The first three counters and CORRECTED_SYMBOLS, like CRC_ERRORS, count only
 the flits that section 13.5 counts. CORRECTED_SYMBOLS of lanes that the
-small build does not have (16 to 63) read as zero. A clear in the same clock
-as an increment of CORRECTED_SYMBOLS leaves that clock's increment, 1 to 4.
+small build does not have (16 to 63) read as zero.
 
 The counters of section 6.4 count as follows in FEC builds.
 
@@ -765,6 +819,13 @@ REPLAYS             Runs queued for replay, timer expiries, and replays after re
 REPLAY_TIMEOUTS     Expiries of the replay timer
 BAD_FLIT_RUNS       Bad-flit runs, with the bad flits of section 13.5
 ==================  ==========================================================================
+
+REPLAYS rises by 2 in a clock in which a NAK run is queued together with a
+timer expiry or with the replay after a retrain. Apart from REPLAYS and
+CORRECTED_SYMBOLS, every counter of this section rises by at most 1 in a
+clock. A write that clears a counter in the same clock as an increment
+leaves the counter at that clock's increment (1 or 2 for REPLAYS, 1 to 4 for
+CORRECTED_SYMBOLS), as in section 6.4.
 
 13.11 Budgets
 =============
@@ -887,12 +948,14 @@ They run at the top level of both FEC builds unless a build is named.
        (finding 16).
      - Three runs, three replays, no retrain with ``retrain_threshold`` 3.
    * - fec_lost_head_replay
-     - The replay of the oldest flit lost again and again.
-     - One retrain when the head replays reach ``retrain_threshold``, then
-       no loss.
+     - The replay of the oldest flit lost again and again with later flits
+       held, then traffic for more than 512 further numbers with a flit lost
+       512 above a number of the replay after the retrain (finding 19).
+     - One retrain when the head replays reach ``retrain_threshold``. The
+       later loss requested and replayed, no loss.
    * - fec_lost_nak, fec_lost_replay, fec_lost_idle
      - The flit carrying a NAK run lost, a replay flit lost, an idle flit
-       lost.
+       lost, with ``retrain_threshold`` at its reset value.
      - Recovery by the NAK timer or the replay timer, no loss, no retrain.
        A lost idle flit with no NAK run causes no replay.
    * - fec_wrap
@@ -908,21 +971,32 @@ They run at the top level of both FEC builds unless a build is named.
        arriving during the backlog drain (finding 17).
      - No loss, no ``snz_ram_2p_collision_a`` or buffer assertion, delivery
        in order.
-   * - fec_retrain_backlog, fec_link_down_backlog
-     - A register retrain, and a link down, with held flits waiting.
-     - Retrain: held flits kept, every unacknowledged flit replayed, no
-       loss. Link down: held flits flushed, losses within the loss event of
-       section 12.2.
+   * - fec_retrain_backlog
+     - A register retrain with held flits waiting (for example 100 lost and
+       101 to 355 held), then traffic for more than 512 further numbers
+       with a flit lost 512 above a number of the replay after the retrain
+       (613 in the example, finding 19).
+     - Held flits kept, every unacknowledged flit replayed, the copies of
+       held flits counted in DUPLICATES. The later loss requested and
+       replayed, no loss.
+   * - fec_link_down_backlog
+     - A link down with held flits waiting.
+     - Held flits flushed, losses within the loss event of section 12.2.
    * - fec_queue_full
-     - More than 16 separate losses within one round trip, and replay
-       timeouts set long.
-     - NAKS_DROPPED above zero, recovery by the NAK timer, no loss.
+     - 20 consecutive data flits lost at ``e``, with a ``nak_timeout`` of 2,
+       a long ``replay_timeout`` and a ``retrain_threshold`` of 0, so that
+       the NAK timer requests the run faster than it is replayed (finding
+       21).
+     - NAKS_DROPPED above zero, no loss, no retrain.
    * - fec_lane_flit
      - One lane wholly corrupted in one flit.
      - Large: corrected, counted on that lane. Small: a bad flit, replayed.
    * - fec_stuck_lane
-     - Large build. A lane stuck in mid-traffic (finding 15).
-     - One retrain, LANE_CORRECTION_RUNS 1, the spare mapped, no loss.
+     - Large build. Logical lane 40 (bytes 160 to 163, in payload slot 9)
+       stuck at 0 in mid-traffic, with an idle flit between data flits that
+       fill all 13 payload slots (findings 15 and 20).
+     - One retrain, LANE_CORRECTION_RUNS 1, BAD_FLIT_RUNS unchanged, the
+       spare mapped, no loss.
    * - fec_mode_mismatch
      - A FEC build against a ``FEC = 0`` build (finding 18).
      - MODE_MISMATCHES and LINK_DOWNS rising and the mode_mismatch interrupt

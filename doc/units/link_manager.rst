@@ -207,7 +207,8 @@ holds the CRC. The layout is given below.
 Byte    Field        Content
 ======  ===========  ====================================================
 0       Kind         Message kind, see the next table
-1       Flags        Bit 0 done, bit 1 full training, bit 2 round
+1       Flags        Bit 0 done, bit 1 full training, bit 2 round, bits
+                     7 to 3 sent as 0 and ignored on receipt
 2       Tag          Session tag of the sender, never 0
 3       Echo         Last tag received from the far side, 0 if none
 4       Acknowledge  Highest level received from the far side
