@@ -5,7 +5,8 @@
 The architecture was reviewed before design work began, a second set of cases
 was raised against the plan later, and two sets of three later changes to the
 architecture were reviewed in the same way. The plan of FEC mode (section 13)
-was reviewed before its design began. Each row gives the failing case,
+was reviewed before its design began, and its specification before any of
+its RTL was written. Each row gives the failing case,
 its severity, the fix or the reason for none, and the test or run that covers
 it. Section 10 lists what is still open.
 
@@ -331,8 +332,8 @@ No.   Failing case                                  Severity  Fix               
 15    Large build, one lane stuck. Every flit has   High      Per logical lane, a count of consecutive flits      Top test fec_stuck_lane (large), not yet
       one bad byte per codeword and all are                   with a corrected symbol on that lane requests a     built
       corrected, so no flit is bad and no retrain             retrain at LANE_CORRECTION_THRESHOLD, and the
-      rule fires. The codewords have no correction            retrain's PRBS step maps the spare. Section 13.7
-      left, and at 1e-5 per bit about 2% of flits
+      rule fires. The codewords have no correction            retrain's PRBS step maps the spare. Section 13.7,
+      left, and at 1e-5 per bit about 2% of flits             where finding 20 replaces the count by a score
       become bad, which leaves goodput near 28% of
       error-free
 16    Flits 10, 40 and 90 are lost within one       Medium    Only a head replay, one that starts at the oldest   Top tests fec_losses_one_trip (no
@@ -354,3 +355,69 @@ No.   Failing case                                  Severity  Fix               
                                                               waits in HANDSHAKE, which has no timeout, and
                                                               neither side reaches ACTIVE. Section 13.8
 ====  ============================================  ========  ==================================================  ========================================
+
+9.7 FEC specification review
+============================
+
+Section 13 was reviewed before any RTL of FEC mode was written. The findings
+continue the numbering of section 9.6 and are listed below, and section 13
+holds each fix. None of the tests named here exists yet, and FEC mode is
+listed in section 10.3.
+
+====  ============================================  ========  ==================================================  ========================================
+No.   Failing case                                  Severity  Fix                                                 Test or run
+====  ============================================  ========  ==================================================  ========================================
+19    e = 100 with 101 to 355 held after 100 was    High      Every delivery removes its number from the held     Top tests fec_retrain_backlog and
+      lost. After a retrain the transmitter                   set, whichever copy is delivered. A copy that       fec_lost_head_replay, run on for more
+      replays 100 to 355. 100 is delivered, then              arrives at d = 0 while its number is held is a      than 512 numbers with a flit lost 512
+      the copy of 101 arrives at d = 0 and is                 duplicate, dropped and counted in DUPLICATES, and   above a replayed number, not yet built
+      delivered, but only a delivery from the                 the held copy is delivered in the same flit cycle.
+      buffer left the held set, so 101 to 355 stay            Sections 13.6.2, 13.6.6 and 13.6.7
+      held. One lap (512 numbers) later a lost 613
+      is not seen as missing, because its entry is
+      held. No run is requested, the stale flit is
+      delivered in its place, and e can pass the
+      transmitter's next number
+20    Large build, logical lane 40 (bytes 160 to    Medium    A score per logical lane replaces the count. A      Top test fec_stuck_lane (large, lane 40
+      163, payload slot 9) stuck at 0, with an                counted flit with a correction on the lane adds 8,  stuck at 0 with idle flits between data
+      idle flit in every second flit cycle. Idle              one without subtracts 1 down to 0, and a score at   flits), not yet built
+      flits carry no payload, so nothing is                   LANE_CORRECTION_THRESHOLD (reset 256) reports one
+      corrupted there and the consecutive count of            lane correction run. A dead lane is found whenever
+      finding 15 clears. It runs 1, 0, 1, 0 and               more than one counted flit in 9 is corrected on
+      never reaches 32, while every data flit that            it, and the lane of this case reaches 256 on the
+      crosses the lane has spent all four                     73rd counted flit. Section 13.7
+      corrections, and about 2% of them become bad
+      at 1e-5 per bit against about 5e-5 with a
+      healthy lane. Short flits and zero bytes
+      clear the count in the same way
+21    Top test fec_queue_full as first written,     Low       None in the rules. The test now loses 20 data       Top test fec_queue_full (NAKS_DROPPED
+      with more than 16 separate losses in one                flits in a row at e with a nak_timeout of 2 and a   above zero, no loss), not yet built
+      round trip and long replay timeouts, cannot             retrain_threshold of 0, so the NAK timer fills the
+      raise NAKS_DROPPED. Each found run covers at            replay queue. Section 13.6.4 now says which runs
+      least one lost flit and reaches the                     fill the queue
+      transmitter no faster than the flits were
+      lost, and no new data flit is sent while the
+      replay queue holds a run, so the queue
+      drains as fast as it fills. Only the NAK
+      timer, requesting a run again faster than it
+      is replayed, overfills it
+====  ============================================  ========  ==================================================  ========================================
+
+The review also found rules that the specification left open. Each is now
+stated in the section given:
+
+* the reports of a timer replay and a head NAK run of the same flit in
+  different clocks (section 13.6.5)
+* the clock in which a NAK run's first number is compared with the oldest
+  unacknowledged number (section 13.6.5)
+* the end of the NAK timer's run, its count and the clocks in which it is
+  formed (section 13.6.3)
+* the clock in which a queued replay number counts as acknowledged (section
+  13.6.4)
+* the clear of REPLAYS in a clock in which it rises by 2 (section 13.10.3)
+* the release fields of BUILD in FEC builds (section 13.10.2)
+* runs found during a retrain, which are counted and not requested (section
+  13.6.3)
+* the flag bits 7 to 3 of the sideband messages, which are sent as 0 and
+  ignored (section 5.5)
+* slot map entry 13, which a FEC receiver ignores (section 13.3.1)
