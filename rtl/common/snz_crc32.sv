@@ -102,7 +102,6 @@ module snz_crc32
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // verilog_format: off
   snz_crc32_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> ##3 o_valid);
@@ -114,7 +113,6 @@ module snz_crc32
   snz_crc32_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> !$isunknown(o_crc));
-  // verilog_format: on
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ package snz_pkg;
   // ---------------------------------------------------------------------------
   // Flit geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned FLIT_BYTES     = 256;
   localparam int unsigned FLIT_W         = 2048;
   localparam int unsigned SLOT_BYTES     = 16;
@@ -44,6 +45,7 @@ package snz_pkg;
   localparam int unsigned MAX_GROUP_SLOTS = 32;
   localparam int unsigned SEQ_WINDOW      = 128;
   localparam int unsigned MAX_SKEW_CLOCKS = 8;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Build parameters

@@ -29,6 +29,7 @@ module snz_ram_1p #(
 
   if (USE_MACRO) begin : g_macro
     // Macro choice: 64x256 up to 64 rows, 256x256 deeper, 128x64 for narrow words
+    // verilog_format: off (Verible does not align localparam values)
     localparam bit          NARROW   = (WIDTH <= 64);
     localparam int unsigned MACRO_D  = NARROW ? 128 : ((DEPTH <= 64) ? 64 : 256);
     localparam int unsigned MACRO_W  = NARROW ? 64 : 256;
@@ -38,6 +39,7 @@ module snz_ram_1p #(
     localparam int unsigned TILE_W   = (TILES > 1) ? $clog2(TILES) : 1;
     localparam int unsigned PAD_W    = COLS * MACRO_W;
     localparam int unsigned FULL_A_W = MACRO_A + TILE_W;
+    // verilog_format: on
 
     logic [FULL_A_W-1:0]                  addr_full;
     logic [TILE_W-1:0]                    tile_sel;

@@ -58,6 +58,7 @@ module snz_cxs_egress
   // ---------------------------------------------------------------------------
   // Widths and CXSCNTL layout
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned PKTS           = CXS_SLOTS;
   localparam int unsigned WORDS_PER_SLOT = SLOT_BYTES / 4;
   localparam int unsigned SLOT_IDX_W     = $clog2(CXS_SLOTS);
@@ -73,6 +74,7 @@ module snz_cxs_egress
   localparam int unsigned CREDIT_W       = $clog2(CXS_MAX_CREDIT + 1);
   localparam int unsigned LOSS_W         = $clog2(2 * PKTS + 2);
   localparam int unsigned BACKLOG_W      = LOSS_W + 1;
+  // verilog_format: on
 
   if ((CNTL_USED_W != CXS_CNTL_W) || (CXS_SLOTS * SLOT_W != CXS_DATA_W)
       || ((1 << SLOT_IDX_W) != CXS_SLOTS)) begin : g_bad_build

@@ -60,6 +60,7 @@ module snz_cxs_ingress
   // ---------------------------------------------------------------------------
   // Build constants
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned CXS_SLOTS = CXS_DATA_W / SLOT_W;
   localparam int unsigned PUSH_W    = $clog2(CXS_SLOTS + 1);
   localparam int unsigned DATA_CHK  = CXS_DATA_W / 8;
@@ -67,6 +68,7 @@ module snz_cxs_ingress
   localparam int unsigned CREDIT_W  = $clog2(CXS_MAX_CREDIT + 1);
   localparam int unsigned DROP_W    = $bits(o_event.dropped_pkts);
   localparam int unsigned BACKLOG_W = COUNT_W + 2;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -331,6 +333,7 @@ module snz_cxs_ingress
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_ing_credit_max_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(credits) <= CXS_MAX_CREDIT);
 
@@ -360,6 +363,7 @@ module snz_cxs_ingress
 
   snz_ing_no_parse_in_reset_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_quarantine_clear |-> !parse);
+  // verilog_format: on
 `endif
 
 endmodule

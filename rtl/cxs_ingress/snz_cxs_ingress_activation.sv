@@ -220,6 +220,7 @@ module snz_cxs_ingress_activation
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_act_check_bits_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_chk_r != grant_r && ack_chk_r != ack_r && deact_hint_chk_r != deact_hint_r);
 
@@ -248,6 +249,7 @@ module snz_cxs_ingress_activation
 
   snz_act_no_credit_outside_run_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == CXS_STOP || state_r == CXS_ACTIVATE) |-> credits_r == '0);
+  // verilog_format: on
 `endif
 
 endmodule

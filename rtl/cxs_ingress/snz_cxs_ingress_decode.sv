@@ -45,6 +45,7 @@ module snz_cxs_ingress_decode
   // ---------------------------------------------------------------------------
   // CXSCNTL layout
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned PKTS          = CXS_SLOTS;
   localparam int unsigned WORDS         = CXS_DATA_W / 32;
   localparam int unsigned WORDS_PER_SLOT = SLOT_W / 32;
@@ -58,6 +59,7 @@ module snz_cxs_ingress_decode
   localparam int unsigned CNTL_USED_W   = END_PTR_LSB + PKTS * EPTR_W;
   localparam int unsigned IDX_W         = $clog2(PKTS + 2);
   localparam int unsigned GCNT_W        = $clog2(MAX_GROUP_SLOTS);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Decoded fields

@@ -37,6 +37,7 @@ module snz_cxs_ingress_queue
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned BANKS    = 16;
   localparam int unsigned BANK_W   = $clog2(BANKS);
   localparam int unsigned ROWS     = QUEUE_SLOTS / BANKS;
@@ -50,6 +51,7 @@ module snz_cxs_ingress_queue
   localparam int unsigned GEXT     = SCAN + TAKES - 1;
   localparam int unsigned STEP_W   = $clog2(SCAN + 1);
   localparam int unsigned PFIRST_W = $clog2(PUSH_SLOTS);
+  // verilog_format: on
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -374,6 +376,7 @@ module snz_cxs_ingress_queue
   end
 
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_queue_take_within_count_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     COUNT_W'(i_take) <= count_r);
 
@@ -421,6 +424,7 @@ module snz_cxs_ingress_queue
 
   snz_queue_seal_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_seal |-> count_r != '0 && i_push_count == '0);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -258,11 +258,13 @@ module snz_lane_align
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_align_delay_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     delay_r <= DELAY_W'(DESKEW_CLOCKS));
 
   snz_align_lock_from_confirm: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (lock_r == LOCK_LOCKED) && ($past(lock_r) != LOCK_LOCKED) |-> $past(lock_r) == LOCK_CONFIRM);
+  // verilog_format: on
 `endif
 
 endmodule

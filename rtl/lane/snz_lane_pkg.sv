@@ -10,6 +10,7 @@ package snz_lane_pkg;
   // ---------------------------------------------------------------------------
   // Alignment pattern
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned          MARKER_PERIOD = 32;
   localparam int unsigned          PHASE_W       = $clog2(MARKER_PERIOD);
   localparam logic [31:0]          MARKER        = 32'hB4E1_7C2D;
@@ -38,6 +39,7 @@ package snz_lane_pkg;
   localparam int unsigned          PRBS_RUN_W       = $clog2(PRBS_LOCK_WORDS + 1);
   localparam int unsigned          PRBS_ERROR_W     = 8;
   localparam int unsigned          PRBS_ERROR_LIMIT = 7;
+  // verilog_format: on
 
   // Next word from the last 31 bits sent, the earliest in bit 0
   function automatic logic [31:0] prbs_next(logic [PRBS_ORDER-1:0] last);

@@ -98,6 +98,7 @@ module snz_lane_prbs_check
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_prbs_fail_state: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fail == (!locked_r || (errors_r > PRBS_ERROR_W'(PRBS_ERROR_LIMIT))));
 
@@ -112,6 +113,7 @@ module snz_lane_prbs_check
 
   snz_prbs_lock_after_run: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     locked_r && !$past(locked_r) |-> $past(good_r) && ($past(run_r) == PRBS_RUN_W'(PRBS_LOCK_WORDS - 1)));
+  // verilog_format: on
 `endif
 
 endmodule

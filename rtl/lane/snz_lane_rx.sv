@@ -24,8 +24,10 @@ module snz_lane_rx
   output logic [FLIT_W-1:0]                    o_flit
 );
 
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned BEAT_W     = DATA_LANES * LANE_W;
   localparam int unsigned BEAT_SEL_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Receive lane map
@@ -287,6 +289,7 @@ module snz_lane_rx
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_rx_capture_in_measure: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     capture |-> measure && all_locked);
 
@@ -304,6 +307,7 @@ module snz_lane_rx
   for (genvar i = 0; i < DATA_LANES; i++) begin : g_sva_sel
     snz_rx_sel_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(sel_r[i]));
+    // verilog_format: on
   end
 `endif
 

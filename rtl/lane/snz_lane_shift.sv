@@ -18,9 +18,11 @@ module snz_lane_shift #(
   // A parallel prefix of saturating counts keeps the depth at log2 of the lane
   // count. The count saturates one above the spares, which marks every lane
   // from there on as unusable.
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned          COUNT_W   = $clog2(SPARE_LANES + 2);
   localparam int unsigned          LEVELS    = $clog2(PHYS_LANES);
   localparam logic [COUNT_W-1:0]   COUNT_MAX = COUNT_W'(SPARE_LANES + 1);
+  // verilog_format: on
 
   function automatic logic [COUNT_W-1:0] sat_add(logic [COUNT_W-1:0] a, logic [COUNT_W-1:0] b);
     logic [COUNT_W:0] sum;

@@ -212,6 +212,7 @@ module snz_lane_tx
 `ifndef SYNTHESIS
   // At most one source per physical lane
   for (genvar p = 0; p < PHYS_LANES; p++) begin : g_sva_sel
+    // verilog_format: off (Verible splits the calls in long assertions apart)
     snz_tx_sel_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(sel_r[p]));
   end
@@ -233,6 +234,7 @@ module snz_lane_tx
     // Flits arrive one flit period apart at most once per period
     snz_tx_flit_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flit_valid |=> !i_flit_valid [* (BEATS - 1)]);
+    // verilog_format: on
   end
 `endif
 

@@ -88,9 +88,11 @@ module snz_link_apb
     logic idle;
   } phase_t;
 
+  // verilog_format: off (Verible does not align localparam values)
   localparam phase_t PHASE_IDLE    = '{drain: 1'b0, request: 1'b0, idle: 1'b1};
   localparam phase_t PHASE_REQUEST = '{drain: 1'b0, request: 1'b1, idle: 1'b0};
   localparam phase_t PHASE_DRAIN   = '{drain: 1'b1, request: 1'b0, idle: 1'b0};
+  // verilog_format: on
 
   phase_t                  phase_r;
   logic                    pready_r;
@@ -245,6 +247,7 @@ module snz_link_apb
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_apb_phase_onehot_a: assert property (@(posedge i_pclk) disable iff (!i_presetn)
     $onehot(phase_r));
 
@@ -293,6 +296,7 @@ module snz_link_apb
 
   snz_apb_core_no_access_in_reset_a: assert property (@(posedge i_clk)
     !i_rst_n |-> !o_access);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -52,6 +52,7 @@ module snz_link_fsm
   output logic [MAX_STREAMS-1:0][FREED_W-1:0]  o_far_pool
 );
 
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned TIMER_W      = 20;
   localparam int unsigned DOWN_CLOCKS  = 64;
   localparam int unsigned MAP_CHECK_AT = 3;
@@ -60,6 +61,7 @@ module snz_link_fsm
   localparam int unsigned POOL_FIELD_W = 16;
   localparam int unsigned DRAIN_CLOCKS = 16;
   localparam int unsigned DRAIN_W      = $clog2(DRAIN_CLOCKS + 1);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // State
@@ -652,6 +654,7 @@ module snz_link_fsm
     endcase
   endfunction
 
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_fsm_legal_transition: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != $past(state_r)) |-> legal_move($past(state_r), state_r));
 
@@ -752,6 +755,7 @@ module snz_link_fsm
 
   snz_fsm_request_done_after_drain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LINK_RETRAIN) && (step_r == LINK_HANDSHAKE) && my_done |-> tx_drained);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -8,12 +8,14 @@ package snz_link_pkg;
   // ---------------------------------------------------------------------------
   // Sideband message
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned MSG_BYTES     = 15;
   localparam int unsigned MSG_BODY      = MSG_BYTES - 1;
   localparam int unsigned PAYLOAD_BYTES = 9;
   localparam int unsigned LEVEL_W       = 4;
   localparam logic [7:0]  CRC8_POLY     = 8'h07;
   localparam logic [7:0]  CRC8_INIT     = 8'hFF;
+  // verilog_format: on
 
   typedef enum logic [7:0] {
     MSG_NONE       = 8'h00,
@@ -72,6 +74,7 @@ package snz_link_pkg;
   // ---------------------------------------------------------------------------
   // Register map, byte addresses
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned REG_ADDR_W            = 12;
 
   localparam logic [11:0] REG_ID                = 12'h000;
@@ -174,5 +177,6 @@ package snz_link_pkg;
   localparam logic [15:0] PRBS_CLOCKS_RESET     = 16'd256;
   localparam logic [19:0] TRAIN_TIMEOUT_RESET   = 20'd100000;
   localparam logic [15:0] BAD_FLIT_THRESH_RESET = 16'd512;
+  // verilog_format: on
 
 endpackage

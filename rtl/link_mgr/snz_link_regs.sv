@@ -55,9 +55,11 @@ module snz_link_regs
   output logic                          o_irq
 );
 
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned DATA_LANES  = PHYS_LANES - SPARE_LANES;
   localparam int unsigned MAX_LANES   = 32 * MAP_WORDS;
   localparam int unsigned DROP_W      = $bits(i_ing_event[0].dropped_pkts);
+  // verilog_format: on
 
   // Interrupt sources that the build has
   localparam logic [31:0] IRQ_MASK = 32'h0000_007F |
@@ -556,6 +558,7 @@ module snz_link_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_regs_retrain_pulse_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retrain_req_r |=> !retrain_req_r);
 
@@ -621,6 +624,7 @@ module snz_link_regs
 
       snz_regs_egr_monotonic_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !egr_clear[p][c] |=> (egr_count_r[p][c] >= $past(egr_count_r[p][c])));
+      // verilog_format: on
     end
   end
 `endif

@@ -44,8 +44,10 @@ module snz_link_rx
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned RUN_W   = 16;
+  // verilog_format: on
 
   localparam logic [SEQ_W-1:0] SEQ_FIRST = '0;
   localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
@@ -376,7 +378,7 @@ module snz_link_rx
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // verilog_format: off
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_link_rx_acc_in_order_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_acc_valid |-> o_local_ack == $past(o_local_ack) + 1'b1);

@@ -518,7 +518,7 @@ module snz_link_tx
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // verilog_format: off
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   // Header view of the output, the slot map is not checked here
   /* verilator lint_off UNUSEDSIGNAL */
   flit_hdr_t                 out_hdr;

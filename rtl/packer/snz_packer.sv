@@ -518,6 +518,7 @@ module snz_packer
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_sva
+    // verilog_format: off (Verible splits the calls in long assertions apart)
     snz_flight_within_count_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_link_active |-> COUNT_W'(o_q_take[p]) <= i_q_count[p]);
@@ -597,6 +598,7 @@ module snz_packer
 
   snz_skid_behind_out_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -248,6 +248,7 @@ module snz_packer_deficit
 `ifndef SYNTHESIS
   localparam int unsigned OFFSET_N = PAYLOAD_SLOTS + 1;
 
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_deficit_base_th_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_link_active |-> (level_above_r == above_th(
@@ -289,6 +290,7 @@ module snz_packer_deficit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
       i_take_onehot
   ) && (i_take_onehot[i_take] == 1'b1));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -95,6 +95,7 @@ module snz_d2d_top
   // ---------------------------------------------------------------------------
   // Build constants
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned BEATS       = cfg_beats(SMALL);
   localparam int unsigned RETRY_DEPTH = cfg_retry_depth(SMALL);
   localparam int unsigned POOL_SLOTS  = cfg_pool_slots(SMALL);
@@ -102,6 +103,7 @@ module snz_d2d_top
   localparam int unsigned CXS_SLOTS   = CXS_DATA_W / SLOT_W;
   localparam int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1);
   localparam int unsigned POP_W       = $clog2(CXS_SLOTS + 1);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Internal nets

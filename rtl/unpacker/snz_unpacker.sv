@@ -37,9 +37,11 @@ module snz_unpacker
   // ---------------------------------------------------------------------------
   // Build constants
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned ROW_SLOTS  = 4 * CXS_SLOTS;
   localparam int unsigned TAIL_SLOTS = 64;
   localparam int unsigned INDEX_W    = $clog2(PAYLOAD_SLOTS);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Slot map decode
@@ -163,11 +165,13 @@ module snz_unpacker
     end
   end
 
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_runs_cover_flit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     flit_take |-> (run_total == (SLOT_CNT_W + 2)'(i_acc.slot_count)));
 
   snz_fatal_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $rose(o_fatal) |-> $past(flit_bad || (|overflow)));
+  // verilog_format: on
 `endif
 
 endmodule

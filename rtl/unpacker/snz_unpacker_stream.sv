@@ -38,6 +38,7 @@ module snz_unpacker_stream
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned ROW_W       = $clog2(ROW_SLOTS);
   localparam int unsigned POOL_ROWS   = POOL_SLOTS / ROW_SLOTS;
   localparam int unsigned BANK_DEPTH  = POOL_ROWS / 2;
@@ -62,6 +63,7 @@ module snz_unpacker_stream
 
   typedef logic [PTR_W-1:0]  ptr_t;
   typedef logic [RPTR_W-1:0] row_ptr_t;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // State
@@ -400,6 +402,7 @@ module snz_unpacker_stream
   assign tail_end    = wr_r[PTR_W-1:ROW_W] + row_ptr_t'(wr_r[ROW_W-1:0] != '0);
   assign tail_rows   = $signed(tail_end - tail_oldest);
 
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_tail_capacity : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tail_rows <= $signed(RPTR_W'(TAIL_ROWS)))
     else $error("snz_unpacker_stream: tail holds %0d rows", tail_rows);
@@ -431,6 +434,7 @@ module snz_unpacker_stream
 
   snz_bank_parity : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (bank_next_r[0][0] == 1'b0) && (bank_next_r[1][0] == 1'b1));
+  // verilog_format: on
 `endif
 
 endmodule
