@@ -115,12 +115,12 @@ def render(rows, offset):
     ]
     for crc_bit, row in enumerate(rows):
         parts = hex_row(row)
-        lines.append(f"    // CRC bit {crc_bit}")
-        lines.append("    {")
+        lines.append(f"      // CRC bit {crc_bit}")
+        lines.append("      {")
         for index, part in enumerate(parts):
             sep = "," if index < len(parts) - 1 else ""
-            lines.append(f"      {part}{sep}")
-        lines.append("    }" + ("," if crc_bit < CRC_W - 1 else ""))
+            lines.append(f"        {part}{sep}")
+        lines.append("      }" + ("," if crc_bit < CRC_W - 1 else ""))
     lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)
 

@@ -103,16 +103,13 @@ module snz_crc32
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   snz_crc32_latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##3 o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##3 o_valid);
 
   snz_crc32_no_spurious_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $past(i_valid, 3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, 3));
 
   snz_crc32_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !$isunknown(o_crc));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_crc));
 `endif
 
 endmodule

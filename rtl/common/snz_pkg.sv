@@ -151,9 +151,8 @@ package snz_pkg;
   // ---------------------------------------------------------------------------
   // Flit assembly
   // ---------------------------------------------------------------------------
-  function automatic logic [FLIT_W-1:0] flit_build(flit_hdr_t hdr,
-                                                    logic [PAYLOAD_SLOTS-1:0][SLOT_W-1:0] slots,
-                                                    logic [CRC_W-1:0] crc);
+  function automatic logic [FLIT_W-1:0] flit_build(
+      flit_hdr_t hdr, logic [PAYLOAD_SLOTS-1:0][SLOT_W-1:0] slots, logic [CRC_W-1:0] crc);
     logic [FLIT_W-1:0] flit;
     flit                             = '0;
     flit[HDR_LOW_W-1:0]              = hdr[HDR_LOW_W-1:0];

@@ -120,8 +120,9 @@ module snz_ram_1p #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  snz_ram_addr_range : assert property (@(posedge i_clk) i_ce |-> (32'(i_addr) < DEPTH))
-    else $error("snz_ram_1p: address %0d beyond depth %0d", i_addr, DEPTH);
+  snz_ram_addr_range :
+  assert property (@(posedge i_clk) i_ce |-> (32'(i_addr) < DEPTH))
+  else $error("snz_ram_1p: address %0d beyond depth %0d", i_addr, DEPTH);
 `endif
 
 endmodule

@@ -781,8 +781,7 @@ module snz_cxs_egress
 
   // A flit never ends with a packet open unless it is full
   snz_cxs_egress_cut_closed_a :
-  assert property (@(posedge i_clk) disable iff (port_reset)
-    form_data && run_cut |-> !run_open);
+  assert property (@(posedge i_clk) disable iff (port_reset) form_data && run_cut |-> !run_open);
 
   // Parity of every output
   snz_cxs_egress_parity_a :

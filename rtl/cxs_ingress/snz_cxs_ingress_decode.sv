@@ -409,24 +409,26 @@ module snz_cxs_ingress_decode
   end
 
 `ifndef SYNTHESIS
-  snz_decode_push_max_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(push_count) <= CXS_SLOTS);
+  snz_decode_push_max_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(push_count) <= CXS_SLOTS);
 
-  snz_decode_inject_alone_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  snz_decode_inject_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     inject |-> !(i_valid && i_parse && i_accept));
 
-  snz_decode_group_limit_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(gcnt_r) < MAX_GROUP_SLOTS);
+  snz_decode_group_limit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(gcnt_r) < MAX_GROUP_SLOTS);
 
-  snz_decode_lost_closed_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lost_r |-> !keep_r);
+  snz_decode_lost_closed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r |-> !keep_r);
 
   // A seal never meets a push, so it always marks the last queued slot
-  snz_decode_seal_alone_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seal |-> push_count == '0);
+  snz_decode_seal_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seal |-> push_count == '0);
 
   // A group is never left open behind an abandoned stream
-  snz_decode_abandon_closes_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  snz_decode_abandon_closes_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     abandon && !i_flush |=> (gcnt_r == '0) || inject_pending_r);
 `endif
 

@@ -290,7 +290,8 @@ module snz_cxs_ingress_queue
     end
     pushed_starts = '0;
     for (int i = 0; i < PUSH_SLOTS; i++) begin
-      if (i < int'(i_push_count)) pushed_starts = pushed_starts + (BANK_W + 1)'(i_push_slots[i].tag.pkt_start);
+      if (i < int'(i_push_count))
+        pushed_starts = pushed_starts + (BANK_W + 1)'(i_push_slots[i].tag.pkt_start);
     end
   end
 
@@ -301,7 +302,7 @@ module snz_cxs_ingress_queue
     for (int j = 0; j < VIEW_SLOTS; j++) begin
       head_nxt[j] = ext[j+int'(i_take)];
     end
-    count_nxt     = count_r - COUNT_W'(i_take) + COUNT_W'(i_push_count);
+    count_nxt = count_r - COUNT_W'(i_take) + COUNT_W'(i_push_count);
     for (int v = 1; v <= AVAIL_N; v++) begin
       avail_nxt[v] = count_nxt >= COUNT_W'(v);
     end

@@ -30,11 +30,11 @@ module snz_lane_shift #(
     return (sum > {1'b0, COUNT_MAX}) ? COUNT_MAX : sum[COUNT_W-1:0];
   endfunction
 
-  logic [COUNT_W-1:0] below [PHYS_LANES];
+  logic [COUNT_W-1:0] below[PHYS_LANES];
 
   for (genvar lvl = 0; lvl <= LEVELS; lvl++) begin : g_level
     localparam int unsigned STEP = (1 << lvl) >> 1;
-    logic [COUNT_W-1:0] count [PHYS_LANES];
+    logic [COUNT_W-1:0] count[PHYS_LANES];
     for (genvar p = 0; p < PHYS_LANES; p++) begin : g_lane
       if (lvl == 0) begin : g_seed
         if (p == 0) begin : g_first

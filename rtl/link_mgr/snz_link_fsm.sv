@@ -299,8 +299,7 @@ module snz_link_fsm
       state_nxt = LINK_DISABLED;
     end else begin
       unique case (state_r)
-        LINK_DISABLED,
-        LINK_DOWN: begin
+        LINK_DISABLED, LINK_DOWN: begin
           if (leave_down) begin
             state_nxt = LINK_HANDSHAKE;
           end
@@ -312,10 +311,7 @@ module snz_link_fsm
           end
         end
 
-        LINK_PRBS,
-        LINK_MAP_XCHG,
-        LINK_ALIGN,
-        LINK_CREDIT_INIT: begin
+        LINK_PRBS, LINK_MAP_XCHG, LINK_ALIGN, LINK_CREDIT_INIT: begin
           if (train_fail) begin
             state_nxt = LINK_DOWN;
           end else if (step_complete) begin
@@ -445,8 +441,7 @@ module snz_link_fsm
 
       if (i_enable) begin
         unique case (state_r)
-          LINK_DISABLED,
-          LINK_DOWN: begin
+          LINK_DISABLED, LINK_DOWN: begin
             if (leave_down) begin
               my_tag_r        <= next_tag(my_tag_r);
               far_tag_valid_r <= 1'b0;
@@ -468,10 +463,7 @@ module snz_link_fsm
             end
           end
 
-          LINK_PRBS,
-          LINK_MAP_XCHG,
-          LINK_ALIGN,
-          LINK_CREDIT_INIT: begin
+          LINK_PRBS, LINK_MAP_XCHG, LINK_ALIGN, LINK_CREDIT_INIT: begin
             if (train_fail) begin
               timer_r <= '0;
             end else if (step_complete) begin
@@ -564,8 +556,7 @@ module snz_link_fsm
         tx_mode_nxt = LANE_ALIGN;
         rx_mode_nxt = LANE_ALIGN;
       end
-      LINK_CREDIT_INIT,
-      LINK_ACTIVE: begin
+      LINK_CREDIT_INIT, LINK_ACTIVE: begin
         tx_mode_nxt = LANE_DATA;
         rx_mode_nxt = LANE_DATA;
       end

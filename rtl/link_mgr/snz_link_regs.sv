@@ -90,8 +90,7 @@ module snz_link_regs
 
   // A clear keeps the increment of its own clock
   function automatic logic [LINK_COUNT_W-1:0] link_count_next(logic [LINK_COUNT_W-1:0] count,
-                                                              logic inc,
-                                                              logic clear);
+                                                              logic inc, logic clear);
     logic [LINK_COUNT_W-1:0] result;
     if (clear) begin
       result = LINK_COUNT_W'(inc);
@@ -104,8 +103,7 @@ module snz_link_regs
   endfunction
 
   function automatic logic [PORT_COUNT_W-1:0] port_count_next(logic [PORT_COUNT_W-1:0] count,
-                                                              logic [DROP_W-1:0] inc,
-                                                              logic clear);
+                                                              logic [DROP_W-1:0] inc, logic clear);
     logic [PORT_COUNT_W:0] sum;
     logic [PORT_COUNT_W-1:0] result;
     sum = {1'b0, count} + (PORT_COUNT_W + 1)'(inc);
@@ -294,11 +292,12 @@ module snz_link_regs
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < ING_COUNTS; c++) begin
-          ing_count_r[p][c] <= port_count_next(ing_count_r[p][c], ing_event_r[p][c], ing_clear[p][c]);
+          ing_count_r[p][c] <=
+              port_count_next(ing_count_r[p][c], ing_event_r[p][c], ing_clear[p][c]);
         end
         for (int c = 0; c < EGR_COUNTS; c++) begin
-          egr_count_r[p][c] <= port_count_next(egr_count_r[p][c], DROP_W'(egr_event_r[p][c]),
-                                               egr_clear[p][c]);
+          egr_count_r[p][c] <=
+              port_count_next(egr_count_r[p][c], DROP_W'(egr_event_r[p][c]), egr_clear[p][c]);
         end
       end
     end

@@ -135,14 +135,15 @@ module snz_link_sideband
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  snz_sb_tx_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tx_count_r <= COUNT_W'(MSG_BODY));
+  snz_sb_tx_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_count_r <= COUNT_W'(MSG_BODY));
 
-  snz_sb_tx_gap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  snz_sb_tx_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tx_valid_r && !tx_busy_r |=> !tx_valid_r);
 
-  snz_sb_rx_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rx_count_r <= COUNT_W'(MSG_BODY));
+  snz_sb_rx_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_count_r <= COUNT_W'(MSG_BODY));
 `endif
 
 endmodule

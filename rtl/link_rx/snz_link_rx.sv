@@ -133,12 +133,12 @@ module snz_link_rx
   assign in_valid = i_flit_valid && i_link_up;
 
   snz_crc32 u_crc (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (in_valid),
-      .i_data  (flit_crc_cover(i_flit)),
-      .o_valid (crc_valid),
-      .o_crc   (crc)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (in_valid),
+    .i_data  (flit_crc_cover(i_flit)),
+    .o_valid (crc_valid),
+    .o_crc   (crc)
   );
 
   always_ff @(posedge i_clk) begin

@@ -433,27 +433,27 @@ module snz_link_tx
   assign retry_addr = take ? next_seq_r[RETRY_ADDR_W-1:0] : replay_seq_nxt[RETRY_ADDR_W-1:0];
 
   snz_ram_1p #(
-      .DEPTH (RETRY_DEPTH),
-      .WIDTH (PAYLOAD_W)
+    .DEPTH (RETRY_DEPTH),
+    .WIDTH (PAYLOAD_W)
   ) u_retry_buffer (
-      .i_clk   (i_clk),
-      .i_ce    (retry_ce),
-      .i_we    (retry_we),
-      .i_addr  (retry_addr),
-      .i_wdata (i_pay),
-      .o_rdata (retry_rdata)
+    .i_clk   (i_clk),
+    .i_ce    (retry_ce),
+    .i_we    (retry_we),
+    .i_addr  (retry_addr),
+    .i_wdata (i_pay),
+    .o_rdata (retry_rdata)
   );
 
   // ---------------------------------------------------------------------------
   // CRC stages
   // ---------------------------------------------------------------------------
   snz_crc32 u_crc (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (hdr_valid_r),
-      .i_data  (hdr_cover),
-      .o_valid (crc_valid),
-      .o_crc   (crc)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (hdr_valid_r),
+    .i_data  (hdr_cover),
+    .o_valid (crc_valid),
+    .o_crc   (crc)
   );
 
   // Retrain drops the flits in the pipeline. The replay after retrain sends

@@ -6,35 +6,35 @@
 module snz_packer
   import snz_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS   = 4,
-    parameter int unsigned QUEUE_SLOTS = 112,
-    parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
-    localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
-    localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
+  parameter int unsigned NUM_PORTS   = 4,
+  parameter int unsigned QUEUE_SLOTS = 112,
+  parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
+  localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
+  localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Ingress slot queues, registered views ahead of the take in flight
-    input  slot_t [NUM_PORTS-1:0][   VIEW_SLOTS-1:0]                   i_q_slots,
-    input  logic  [NUM_PORTS-1:0][      COUNT_W-1:0]                   i_q_count,
-    input  logic  [NUM_PORTS-1:0][        AVAIL_N:1]                   i_q_avail,
-    input  logic  [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0]                   i_q_grp_valid,
-    input  logic  [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] i_q_grp_len,
-    output logic  [NUM_PORTS-1:0][       TAKE_W-1:0]                   o_q_take,
+  // Ingress slot queues, registered views ahead of the take in flight
+  input  slot_t [NUM_PORTS-1:0][   VIEW_SLOTS-1:0]                   i_q_slots,
+  input  logic  [NUM_PORTS-1:0][      COUNT_W-1:0]                   i_q_count,
+  input  logic  [NUM_PORTS-1:0][        AVAIL_N:1]                   i_q_avail,
+  input  logic  [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0]                   i_q_grp_valid,
+  input  logic  [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0][GROUP_LEN_W-1:0] i_q_grp_len,
+  output logic  [NUM_PORTS-1:0][       TAKE_W-1:0]                   o_q_take,
 
-    // Remote pools
-    input logic                                  i_link_active,
-    input logic                                  i_credit_init,
-    input logic [MAX_STREAMS-1:0][  FREED_W-1:0] i_far_pool,
-    input logic                                  i_far_valid,
-    input logic [MAX_STREAMS-1:0][  FREED_W-1:0] i_far_freed,
-    input logic [  NUM_PORTS-1:0][QUANTUM_W-1:0] i_quantum,
+  // Remote pools
+  input logic                                  i_link_active,
+  input logic                                  i_credit_init,
+  input logic [MAX_STREAMS-1:0][  FREED_W-1:0] i_far_pool,
+  input logic                                  i_far_valid,
+  input logic [MAX_STREAMS-1:0][  FREED_W-1:0] i_far_freed,
+  input logic [  NUM_PORTS-1:0][QUANTUM_W-1:0] i_quantum,
 
-    // Payload towards the transmit link layer
-    output logic     o_pay_valid,
-    output payload_t o_pay,
-    input  logic     i_pay_ready
+  // Payload towards the transmit link layer
+  output logic     o_pay_valid,
+  output payload_t o_pay,
+  input  logic     i_pay_ready
 );
 
   // ---------------------------------------------------------------------------
@@ -183,11 +183,11 @@ module snz_packer
       for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
         if (flight_r[p][k]) begin
           head_grp_valid[p] |= i_q_grp_valid[p][k];
-          head_grp_len[p]   |= i_q_grp_len[p][k];
+          head_grp_len[p] |= i_q_grp_len[p][k];
           for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
             head_valid[p][j] |= i_q_avail[p][k+j+1];
             head_whole[p][j] |= i_q_avail[p][k+j+MAX_GROUP_SLOTS];
-            group_end[p][j]  |= i_q_slots[p][k+j].tag.group_end;
+            group_end[p][j] |= i_q_slots[p][k+j].tag.group_end;
           end
         end
       end
@@ -209,48 +209,48 @@ module snz_packer
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     snz_packer_credit #(
-        .CREDIT_N(CREDIT_N)
+      .CREDIT_N(CREDIT_N)
     ) u_credit (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_link_active(i_link_active),
-        .i_credit_init(i_credit_init),
-        .i_pool       (i_far_pool[p]),
-        .i_far_valid  (i_far_valid),
-        .i_far_freed  (i_far_freed[p]),
-        .i_take       (take[p]),
-        .i_take_onehot(take_onehot[p]),
-        .o_credit     (credit[p])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_link_active(i_link_active),
+      .i_credit_init(i_credit_init),
+      .i_pool       (i_far_pool[p]),
+      .i_far_valid  (i_far_valid),
+      .i_far_freed  (i_far_freed[p]),
+      .i_take       (take[p]),
+      .i_take_onehot(take_onehot[p]),
+      .o_credit     (credit[p])
     );
 
     snz_packer_deficit u_deficit (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_link_active(i_link_active),
-        .i_quantum    (i_quantum[p]),
-        .i_fresh      (port_fresh_r[p]),
-        .i_active     (active[p]),
-        .i_done       (done[p]),
-        .i_stop       (stop[p]),
-        .i_take       (take[p]),
-        .i_take_onehot(take_onehot[p]),
-        .o_above      (above[p])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_link_active(i_link_active),
+      .i_quantum    (i_quantum[p]),
+      .i_fresh      (port_fresh_r[p]),
+      .i_active     (active[p]),
+      .i_done       (done[p]),
+      .i_stop       (stop[p]),
+      .i_take       (take[p]),
+      .i_take_onehot(take_onehot[p]),
+      .o_above      (above[p])
     );
 
     snz_packer_table #(
-        .CREDIT_N(CREDIT_N)
+      .CREDIT_N(CREDIT_N)
     ) u_table (
-        .i_group_end(group_end[p]),
-        .i_valid    (head_valid[p]),
-        .i_whole    (head_whole[p]),
-        .i_grp_valid(head_grp_valid[p]),
-        .i_grp_len  (head_grp_len[p]),
-        .i_credit   (credit[p]),
-        .i_deficit  (above[p]),
-        .i_in_group (in_group_r[p]),
-        .o_stop     (stop[p]),
-        .o_stop_th  (stop_th[p]),
-        .o_slot_end (slot_end[p])
+      .i_group_end(group_end[p]),
+      .i_valid    (head_valid[p]),
+      .i_whole    (head_whole[p]),
+      .i_grp_valid(head_grp_valid[p]),
+      .i_grp_len  (head_grp_len[p]),
+      .i_credit   (credit[p]),
+      .i_deficit  (above[p]),
+      .i_in_group (in_group_r[p]),
+      .o_stop     (stop[p]),
+      .o_stop_th  (stop_th[p]),
+      .o_slot_end (slot_end[p])
     );
   end
 
@@ -439,14 +439,14 @@ module snz_packer
   // Crossbar stage
   // ---------------------------------------------------------------------------
   snz_packer_xbar #(
-      .NUM_PORTS(NUM_PORTS),
-      .RUN_W    (RUN_W)
+    .NUM_PORTS(NUM_PORTS),
+    .RUN_W    (RUN_W)
   ) u_xbar (
-      .i_slots         (s1_slots_r),
-      .i_run_pos_th    (s1_pos_th_r),
-      .i_run_len_onehot(s1_len_onehot_r),
-      .i_slot_count_th (s1_count_th_r),
-      .o_pay           (s2_pay)
+    .i_slots         (s1_slots_r),
+    .i_run_pos_th    (s1_pos_th_r),
+    .i_run_len_onehot(s1_len_onehot_r),
+    .i_slot_count_th (s1_count_th_r),
+    .o_pay           (s2_pay)
   );
 
   // ---------------------------------------------------------------------------

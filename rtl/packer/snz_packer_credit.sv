@@ -6,22 +6,22 @@
 module snz_packer_credit
   import snz_pkg::*;
 #(
-    parameter int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1
+  parameter int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic               i_link_active,
-    input logic               i_credit_init,
-    input logic [FREED_W-1:0] i_pool,
-    input logic               i_far_valid,
-    input logic [FREED_W-1:0] i_far_freed,
+  input logic               i_link_active,
+  input logic               i_credit_init,
+  input logic [FREED_W-1:0] i_pool,
+  input logic               i_far_valid,
+  input logic [FREED_W-1:0] i_far_freed,
 
-    // Slots sent in this clock, binary and one-hot
-    input logic [     TAKE_W-1:0] i_take,
-    input logic [PAYLOAD_SLOTS:0] i_take_onehot,
+  // Slots sent in this clock, binary and one-hot
+  input logic [     TAKE_W-1:0] i_take,
+  input logic [PAYLOAD_SLOTS:0] i_take_onehot,
 
-    output logic [CREDIT_N:1] o_credit
+  output logic [CREDIT_N:1] o_credit
 );
 
   localparam int unsigned BASE_N = CREDIT_N + PAYLOAD_SLOTS;

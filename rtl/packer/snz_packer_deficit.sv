@@ -6,24 +6,24 @@
 module snz_packer_deficit
   import snz_pkg::*;
 #(
-    parameter int unsigned DEFICIT_W = QUANTUM_W + 2
+  parameter int unsigned DEFICIT_W = QUANTUM_W + 2
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic                 i_link_active,
-    input logic [QUANTUM_W-1:0] i_quantum,
+  input logic                 i_link_active,
+  input logic [QUANTUM_W-1:0] i_quantum,
 
-    // Turn of this port in the current selection
-    input logic                   i_fresh,
-    input logic                   i_active,
-    input logic                   i_done,
-    input logic [PAYLOAD_SLOTS:0] i_stop,
-    input logic [     TAKE_W-1:0] i_take,
-    input logic [PAYLOAD_SLOTS:0] i_take_onehot,
+  // Turn of this port in the current selection
+  input logic                   i_fresh,
+  input logic                   i_active,
+  input logic                   i_done,
+  input logic [PAYLOAD_SLOTS:0] i_stop,
+  input logic [     TAKE_W-1:0] i_take,
+  input logic [PAYLOAD_SLOTS:0] i_take_onehot,
 
-    // Deficit above each group start offset, for the turn the port is in
-    output logic [PAYLOAD_SLOTS-1:0] o_above
+  // Deficit above each group start offset, for the turn the port is in
+  output logic [PAYLOAD_SLOTS-1:0] o_above
 );
 
   localparam int unsigned SUM_W = DEFICIT_W + 1;

@@ -6,24 +6,24 @@
 module snz_packer_table
   import snz_pkg::*;
 #(
-    parameter int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1
+  parameter int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1
 ) (
-    // Queue head past the take in flight
-    input logic [PAYLOAD_SLOTS-1:0] i_group_end,
-    input logic [PAYLOAD_SLOTS-1:0] i_valid,
-    input logic [PAYLOAD_SLOTS-1:0] i_whole,
-    input logic                     i_grp_valid,
-    input logic [  GROUP_LEN_W-1:0] i_grp_len,
+  // Queue head past the take in flight
+  input logic [PAYLOAD_SLOTS-1:0] i_group_end,
+  input logic [PAYLOAD_SLOTS-1:0] i_valid,
+  input logic [PAYLOAD_SLOTS-1:0] i_whole,
+  input logic                     i_grp_valid,
+  input logic [  GROUP_LEN_W-1:0] i_grp_len,
 
-    // Registered port and stream state
-    input logic [       CREDIT_N:1] i_credit,
-    input logic [PAYLOAD_SLOTS-1:0] i_deficit,
-    input logic                     i_in_group,
+  // Registered port and stream state
+  input logic [       CREDIT_N:1] i_credit,
+  input logic [PAYLOAD_SLOTS-1:0] i_deficit,
+  input logic                     i_in_group,
 
-    // Run limit and group ends in the window
-    output logic [  PAYLOAD_SLOTS:0] o_stop,
-    output logic [  PAYLOAD_SLOTS:1] o_stop_th,
-    output logic [PAYLOAD_SLOTS-1:0] o_slot_end
+  // Run limit and group ends in the window
+  output logic [  PAYLOAD_SLOTS:0] o_stop,
+  output logic [  PAYLOAD_SLOTS:1] o_stop_th,
+  output logic [PAYLOAD_SLOTS-1:0] o_slot_end
 );
 
   // ---------------------------------------------------------------------------

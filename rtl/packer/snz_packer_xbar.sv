@@ -6,14 +6,14 @@
 module snz_packer_xbar
   import snz_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4,
-    parameter int unsigned RUN_W     = $clog2(PAYLOAD_SLOTS + 1)
+  parameter int unsigned NUM_PORTS = 4,
+  parameter int unsigned RUN_W     = $clog2(PAYLOAD_SLOTS + 1)
 ) (
-    input  slot_t    [  NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] i_slots,
-    input  logic     [  NUM_PORTS-1:0][  PAYLOAD_SLOTS:1] i_run_pos_th,
-    input  logic     [  NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] i_run_len_onehot,
-    input  logic     [PAYLOAD_SLOTS:1]                    i_slot_count_th,
-    output payload_t                                      o_pay
+  input  slot_t    [  NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] i_slots,
+  input  logic     [  NUM_PORTS-1:0][  PAYLOAD_SLOTS:1] i_run_pos_th,
+  input  logic     [  NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] i_run_len_onehot,
+  input  logic     [PAYLOAD_SLOTS:1]                    i_slot_count_th,
+  output payload_t                                      o_pay
 );
 
   localparam int unsigned OFFSET_W = $clog2(PAYLOAD_SLOTS);

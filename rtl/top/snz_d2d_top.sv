@@ -252,7 +252,7 @@ module snz_d2d_top
   // Transmit link layer
   // ---------------------------------------------------------------------------
   snz_link_tx #(
-    .RETRY_DEPTH (RETRY_DEPTH)
+    .RETRY_DEPTH(RETRY_DEPTH)
   ) u_link_tx (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -304,7 +304,7 @@ module snz_d2d_top
   // Receive link layer
   // ---------------------------------------------------------------------------
   snz_link_rx #(
-    .RETRY_DEPTH (RETRY_DEPTH)
+    .RETRY_DEPTH(RETRY_DEPTH)
   ) u_link_rx (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),

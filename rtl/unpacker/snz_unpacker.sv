@@ -105,7 +105,7 @@ module snz_unpacker
   // ---------------------------------------------------------------------------
   // Stream buffers
   // ---------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0]                           overflow;
+  logic [NUM_PORTS-1:0] overflow;
 
   for (genvar s = 0; s < NUM_PORTS; s++) begin : g_stream
     snz_unpacker_stream #(

@@ -119,8 +119,7 @@ module snz_unpacker_stream
 
   always_comb begin
     for (int w = 0; w < WIN_SLOTS; w++) begin
-      win_valid_nxt[w] = run_take && (w >= 32'(offset))
-                         && (w < (32'(offset) + 32'(i_run_count)));
+      win_valid_nxt[w] = run_take && (w >= 32'(offset)) && (w < (32'(offset) + 32'(i_run_count)));
     end
   end
 
@@ -253,7 +252,7 @@ module snz_unpacker_stream
   end
 
   // Taken-over row
-  slot_t [ROW_SLOTS-1:0]       bypass_row;
+  slot_t [ROW_SLOTS-1:0] bypass_row;
 
   always_comb begin
     bypass_row = '0;
