@@ -9,6 +9,7 @@ JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
+VERIBLE    ?= verible-verilog-format
 RUMUR      ?= rumur
 CC         ?= cc
 
@@ -23,7 +24,7 @@ VLINT      := rtl/lint/waivers.vlt
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link
 TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
-.PHONY: all lint elab test test-unit test-top coverage coverage-report regress model mutants clean
+.PHONY: all lint format-check elab test test-unit test-top coverage coverage-report regress model mutants clean
 
 all: lint elab test
 
@@ -32,7 +33,11 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+# Verible format of every RTL file, with the settings in rtl/lint
+format-check:
+	VERIBLE_FORMAT=$(VERIBLE) scripts/check_format.sh
+
+lint-%: format-check
 	$(VERILATOR) --lint-only -Wall $(VLINT) -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*)
 	$(SLANG) --quiet -f $(RTL_F) --top $(TOP) -G SMALL=$(SMALL_$*)
 
