@@ -115,10 +115,6 @@ The known weaknesses are listed below.
      - make gate-test runs one short test (gate_smoke, 1,727 clocks). Replay,
        retrain, lane repair, the register paths and the error handling are
        not exercised at gate level, and no timing is checked.
-   * - Verible formatting
-     - The RTL has not been formatted with Verible, because the project's
-       format settings are not chosen yet and the default settings rewrite the
-       aligned port lists.
    * - Undriven outputs in make elab
      - The Yosys check does not report an undriven top-level output. Verilator's
        UNDRIVEN warning in make lint covers it.

@@ -761,8 +761,8 @@ and freed counts held back) and checks that it is flagged.
 12.6 Continuous integration
 ===========================
 
-``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052, slang
-and Yosys, and then runs ``make -k -j$JOBS`` on lint, elaboration, the unit
+``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052, slang,
+Yosys and ``verible-verilog-format``, and then runs ``make -k -j$JOBS`` on lint, elaboration, the unit
 tests, the top-level tests of both builds and the proofs, followed by
 ``make mutants`` and ``make coverage-report COV_DIR=build``. It sets
 ``COVERAGE=1``, so the unit and top-level testbenches are built instrumented
@@ -774,7 +774,8 @@ Each step uses it as follows:
 =========================  ==================================================================
 Step                       Parallel work
 =========================  ==================================================================
-``make lint``              One Verilator and one slang run per build.
+``make lint``              One Verible format check of every RTL file (section 12.6.1), then one
+                           Verilator and one slang run per build.
 ``make elab``              One Yosys run per build. The hierarchy is kept, and each distinct
                            module netlist is checked once (identical instances, such as the
                            four receive streams of the large build, share one check). A
@@ -830,7 +831,72 @@ testbench cut the run time of review_quantum_shares in the small build by 5
 to 10 percent, and its compile took about 40 percent more CPU time. Neither
 was taken.
 
-12.6.1 Run time
+12.6.1 RTL format
+-----------------
+
+Every file under ``rtl/`` is formatted with ``verible-verilog-format`` and the
+settings in ``rtl/lint/verible_format.flags``. The settings keep the hand
+alignment of the RTL as written and fix indentation and spacing. They are
+listed below.
+
+=============================================  ======================================================
+Setting                                        Effect
+=============================================  ======================================================
+``--column_limit=100``                         Most of the RTL was written within 100 columns. A line
+                                               over the limit keeps its own breaks
+                                               (``--try_wrap_long_lines=false``).
+``--indentation_spaces=2``                     Two spaces a level.
+``--wrap_spaces=4``                            Four spaces for a wrapped line.
+``--*_indentation=indent``                     Port, parameter and connection lists are indented by
+                                               one level (ports, formal parameters, named ports and
+                                               named parameters).
+``--*_alignment=preserve``                     Column alignment is kept as written in port and
+                                               parameter lists, declarations, assignments, named
+                                               connections, case items, enums and structs.
+``--compact_indexing_and_selections=false``    Operators inside an index keep their spaces when
+                                               Verible wraps a line.
+``--failsafe_success=false``                   A file that does not parse is an error.
+=============================================  ======================================================
+
+``make lint``, ``make lint-large`` and ``make lint-small`` first
+run ``scripts/check_format.sh``. It formats every ``.sv`` file under ``rtl/``
+to a scratch file and fails on any difference, on a file that the formatter
+cannot format and on a missing formatter. The output is compared rather than
+using ``--verify``, because ``--verify`` exits with 0 on a file that does not
+parse. CI runs both lint targets, so unformatted RTL fails CI. A scratch copy
+of the tree with one line of ``snz_link_rx.sv`` indented by three extra
+spaces failed ``make lint`` with the diff of that line.
+
+Verible leaves a block between ``// verilog_format: off`` and
+``// verilog_format: on`` as written. The RTL holds 34 such regions, each
+with its reason on the ``off`` line. They are listed below.
+
+====================================================  =======  =============================================
+Reason on the ``off`` line                            Regions  Blocks
+====================================================  =======  =============================================
+Verible does not align localparam values              18       Aligned localparam blocks in 17 files, two
+                                                               of them in ``snz_link_pkg.sv``
+Verible splits the calls in long assertions apart     16       The concurrent assertions of 16 modules,
+                                                               where a long property holding ``$past`` or
+                                                               another call would be broken into one line
+                                                               per argument
+====================================================  =======  =============================================
+
+Localparam values have no Verible alignment setting, so outside a region
+they are written with one space before ``=``. The generated CRC-32 table
+(``snz_crc32_table_pkg.sv``) needs no region, because
+``scripts/gen_crc32_table.py`` writes it in the formatted layout. A few
+assertions outside the regions (in ``snz_packer_credit.sv`` and
+``snz_cxs_egress.sv``) were already in Verible's layout, with a call argument
+on lines of its own, and were left so. The format of a line can
+differ between Verible versions. The RTL was formatted with a Verible
+build that reports version ``head`` and a commit timestamp of 2026-06-09.
+
+The formatting changed whitespace only. With the whitespace outside string
+literals and the format markers removed, every RTL file is identical to its
+form before formatting.
+
+12.6.2 Run time
 ---------------
 
 CI must take about half an hour on eight cores and finish well inside its

@@ -78,7 +78,7 @@ one per core (`make test JOBS=2`).
 
 | Target | Function |
 |--------|----------|
-| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt` |
+| `make lint` | Verible format check of every RTL file with `rtl/lint/verible_format.flags`, then Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt` |
 | `make elab` | Yosys elaboration of both builds, module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
 | `make test` | Unit and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
@@ -92,9 +92,9 @@ one per core (`make test JOBS=2`).
 | `make synth-small` | The small build through synthesis and timing, into `build/syn/snz_d2d_top_small` |
 | `make gate` | The netlist of `make synth-small`, checked to be the netlist of the flow's database: top-level test `gate_smoke` in Verilator, compiled in blocks, and reset from unknown state in Icarus Verilog 13 |
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the proofs,
-Rumur for the models, the OpenROAD flow for synthesis, and zlib are
-required.
+Verilator 5.052, slang, Yosys with `read_slang`, Verible's
+`verible-verilog-format`, SymbiYosys for the proofs, Rumur for the models,
+the OpenROAD flow for synthesis, and zlib are required.
 
 ## Measured results
 
