@@ -102,19 +102,14 @@ module snz_crc32
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // verilog_format: off
   snz_crc32_latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##3 o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##3 o_valid);
 
   snz_crc32_no_spurious_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $past(i_valid, 3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, 3));
 
   snz_crc32_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !$isunknown(o_crc));
-  // verilog_format: on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_crc));
 `endif
 
 endmodule

@@ -45,6 +45,7 @@ module snz_cxs_ingress_decode
   // ---------------------------------------------------------------------------
   // CXSCNTL layout
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned PKTS          = CXS_SLOTS;
   localparam int unsigned WORDS         = CXS_DATA_W / 32;
   localparam int unsigned WORDS_PER_SLOT = SLOT_W / 32;
@@ -58,6 +59,7 @@ module snz_cxs_ingress_decode
   localparam int unsigned CNTL_USED_W   = END_PTR_LSB + PKTS * EPTR_W;
   localparam int unsigned IDX_W         = $clog2(PKTS + 2);
   localparam int unsigned GCNT_W        = $clog2(MAX_GROUP_SLOTS);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Decoded fields
@@ -407,24 +409,26 @@ module snz_cxs_ingress_decode
   end
 
 `ifndef SYNTHESIS
-  snz_decode_push_max_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(push_count) <= CXS_SLOTS);
+  snz_decode_push_max_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(push_count) <= CXS_SLOTS);
 
-  snz_decode_inject_alone_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  snz_decode_inject_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     inject |-> !(i_valid && i_parse && i_accept));
 
-  snz_decode_group_limit_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(gcnt_r) < MAX_GROUP_SLOTS);
+  snz_decode_group_limit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(gcnt_r) < MAX_GROUP_SLOTS);
 
-  snz_decode_lost_closed_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lost_r |-> !keep_r);
+  snz_decode_lost_closed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r |-> !keep_r);
 
   // A seal never meets a push, so it always marks the last queued slot
-  snz_decode_seal_alone_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seal |-> push_count == '0);
+  snz_decode_seal_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seal |-> push_count == '0);
 
   // A group is never left open behind an abandoned stream
-  snz_decode_abandon_closes_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  snz_decode_abandon_closes_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     abandon && !i_flush |=> (gcnt_r == '0) || inject_pending_r);
 `endif
 

@@ -52,6 +52,7 @@ module snz_link_fsm
   output logic [MAX_STREAMS-1:0][FREED_W-1:0]  o_far_pool
 );
 
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned TIMER_W      = 20;
   localparam int unsigned DOWN_CLOCKS  = 64;
   localparam int unsigned MAP_CHECK_AT = 3;
@@ -60,6 +61,7 @@ module snz_link_fsm
   localparam int unsigned POOL_FIELD_W = 16;
   localparam int unsigned DRAIN_CLOCKS = 16;
   localparam int unsigned DRAIN_W      = $clog2(DRAIN_CLOCKS + 1);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // State
@@ -297,8 +299,7 @@ module snz_link_fsm
       state_nxt = LINK_DISABLED;
     end else begin
       unique case (state_r)
-        LINK_DISABLED,
-        LINK_DOWN: begin
+        LINK_DISABLED, LINK_DOWN: begin
           if (leave_down) begin
             state_nxt = LINK_HANDSHAKE;
           end
@@ -310,10 +311,7 @@ module snz_link_fsm
           end
         end
 
-        LINK_PRBS,
-        LINK_MAP_XCHG,
-        LINK_ALIGN,
-        LINK_CREDIT_INIT: begin
+        LINK_PRBS, LINK_MAP_XCHG, LINK_ALIGN, LINK_CREDIT_INIT: begin
           if (train_fail) begin
             state_nxt = LINK_DOWN;
           end else if (step_complete) begin
@@ -443,8 +441,7 @@ module snz_link_fsm
 
       if (i_enable) begin
         unique case (state_r)
-          LINK_DISABLED,
-          LINK_DOWN: begin
+          LINK_DISABLED, LINK_DOWN: begin
             if (leave_down) begin
               my_tag_r        <= next_tag(my_tag_r);
               far_tag_valid_r <= 1'b0;
@@ -466,10 +463,7 @@ module snz_link_fsm
             end
           end
 
-          LINK_PRBS,
-          LINK_MAP_XCHG,
-          LINK_ALIGN,
-          LINK_CREDIT_INIT: begin
+          LINK_PRBS, LINK_MAP_XCHG, LINK_ALIGN, LINK_CREDIT_INIT: begin
             if (train_fail) begin
               timer_r <= '0;
             end else if (step_complete) begin
@@ -562,8 +556,7 @@ module snz_link_fsm
         tx_mode_nxt = LANE_ALIGN;
         rx_mode_nxt = LANE_ALIGN;
       end
-      LINK_CREDIT_INIT,
-      LINK_ACTIVE: begin
+      LINK_CREDIT_INIT, LINK_ACTIVE: begin
         tx_mode_nxt = LANE_DATA;
         rx_mode_nxt = LANE_DATA;
       end
@@ -652,6 +645,7 @@ module snz_link_fsm
     endcase
   endfunction
 
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_fsm_legal_transition: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != $past(state_r)) |-> legal_move($past(state_r), state_r));
 
@@ -752,6 +746,7 @@ module snz_link_fsm
 
   snz_fsm_request_done_after_drain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LINK_RETRAIN) && (step_r == LINK_HANDSHAKE) && my_done |-> tx_drained);
+  // verilog_format: on
 `endif
 
 endmodule
