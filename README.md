@@ -31,6 +31,10 @@ release. Both builds meet 600 MHz in synthesis, and the
 small-build netlist passes its gate-level test and reset check. Section 10 of
 the datasheet lists every open item.
 
+FEC mode, a link layer with Reed-Solomon correction and selective replay for
+longer reach, is specified in section 13 of the datasheet. It is not built,
+and no build of this repository has it.
+
 ## Builds
 
 | Build | Streams | CXS data | Lanes   | Clocks per flit | Retry buffer | Receive pool per stream |
