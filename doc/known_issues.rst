@@ -33,11 +33,8 @@ rows cover every unit, including those whose layout meets sign-off.
      - Met. make pnr laid out the present RTL (13,526 cells), and the layout
        meets every sign-off check at both corners.
    * - make pnr, snz_link_rx
-     - The run of the whole unit (43,400 cells) reached detailed routing, which
-       left 9,017 violations after its first pass and 2,406 at 90 percent of its
-       second. It was stopped there, after about three hours, because its
-       router had grown to 17 GB and the CI run of this tree needed the memory.
-       The layout has had no second attempt.
+     - Met. make pnr laid out the present RTL whole (43,652 cells), and the
+       layout meets every sign-off check at both corners.
    * - make pnr, snz_lane
      - Met at the reduced size (DATA_LANES 2 SPARE_LANES 1 BEATS 32). make pnr
        laid out the present RTL (33,764 cells), and the layout meets every

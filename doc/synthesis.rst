@@ -669,9 +669,10 @@ timing is unchanged. The top level keeps delays measured from its clock pins.
 
 The link layers and the lane unit get their own flow settings in the plan,
 given in the table below. They are chosen from the first receive layer run
-(section 11.9.4) and from the flow's variable documentation. The lane unit has
-been laid out with them, and the link layers have not. The egress and the
-link manager keep the settings of their passed layouts.
+(section 11.9.4) and from the flow's variable documentation. The lane unit and
+the receive link layer have been laid out with them, and the transmit link
+layer has not. The egress and the link manager keep the settings of their
+passed layouts.
 
 ==================  ============================================  ==============================================
 Unit                Flow settings                                 Reason
@@ -711,16 +712,18 @@ parameters and its flow settings.
 
 The egress (4,476 cells) and the link manager (13,526 cells) are under the
 limit and are laid out whole. The two link layers are laid out whole above it
-(43,400 and 50,020 cells), because most of each is the 2048-bit flit datapath,
+(43,652 and 50,020 cells), because most of each is the 2048-bit flit datapath,
 which no parameter reduces. Their only parameter, the retry depth, sets a
 sequence constant in the receive layer and the depth of the 8 retry buffer
 macros in the transmit layer, whose small build has 50,048 cells.
 
 The table below gives the layout size of every unit. The cell counts of the
-link manager, the lane unit, the ingress and the packer are from the synthesis
-step of the flow alone (below), and the others are those of ``make
-synth-unit`` in section 11.5. The link manager count is of the present RTL,
-where section 11.5 has 13,584 cells from the RTL before its last change.
+link manager, the receive link layer, the lane unit, the ingress and the
+packer are from the synthesis step of the flow alone (below), and the
+others are those of ``make synth-unit`` in section 11.5. The link manager
+count is of the present RTL, where section 11.5 has 13,584 cells from the RTL
+before its last change. The receive link layer count is of the present RTL
+and differs from the 43,400 cells of section 11.5, whose run was not repeated.
 The ingress count is the same in both. The packer count is of the present RTL,
 where section 11.5 has 111,841 cells from the RTL before its last change.
 
@@ -729,7 +732,7 @@ Unit                   Size         Parameters                      Cells       
 =====================  ===========  ==============================  ===========  ==============================================
 ``snz_cxs_egress``     Whole        Defaults (large)                4,476        Under 40,000 cells
 ``snz_link_mgr``       Whole        Defaults (large)                13,526       Under 40,000 cells
-``snz_link_rx``        Whole        Defaults (large)                43,400       No parameter reduces the flit datapath
+``snz_link_rx``        Whole        Defaults (large)                43,652       No parameter reduces the flit datapath
 ``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
                                                                     8 macros
 ``snz_lane``           Reduced      ``DATA_LANES 2 SPARE_LANES 1    33,764       Fewer data lanes, each carrying more beats of
@@ -799,11 +802,13 @@ buffers, which the RTL does not have.
 
 The layouts below were run one at a time. The egress ran with ``make pnr
 UNIT=snz_cxs_egress NUM_CORES=4`` on six cores whose other two carried a CI
-run. The lane unit and the link manager ran from their plan rows with
-``NUM_CORES=8 make pnr PNR_ONLY=<folder>`` on an 8-core machine, which carried
-unit testbench builds at two jobs in the first 25 minutes of the lane run and
-a CI run from the 4th to the 23rd minute of the link manager run, so the run
-times are only a rough guide. Slack is from the final timing after finishing, with
+run. The lane unit, the link manager and the receive link layer ran from their
+plan rows with ``NUM_CORES=8 make pnr PNR_ONLY=<folder>`` on an 8-core
+machine. That machine carried unit testbench builds at two jobs in the first
+25 minutes of the lane run, a CI run from the 4th to the 23rd minute of the
+link manager run, and testbench builds and mutant runs at three jobs and
+Rumur model checks at four threads for most of the receive layer run, so the
+run times are only a rough guide. Slack is from the final timing after finishing, with
 parasitics extracted from the routed layout. Every slack is in picoseconds,
 given as worst and total negative slack.
 
@@ -814,6 +819,7 @@ Unit                    Util.  Die            WC setup     WC hold      BC setup
 ``snz_cxs_egress``      45.1   46.2 x 46.2    +91.8 / 0.0  +77.9 / 0.0  +177.9 / 0.0  +27.2 / 0.0  0         0    17
 ``snz_link_mgr``        41.9   70.2 x 70.2    +62.3 / 0.0  +53.8 / 0.0  +162.2 / 0.0  +26.4 / 0.0  0         0    46
 ``snz_lane`` (reduced)  43.5   115.8 x 115.8  +92.5 / 0.0  +71.6 / 0.0  +174.6 / 0.0  +20.9 / 0.0  0         0    110
+``snz_link_rx``         42.6   137.3 x 137.3  +98.9 / 0.0  +75.2 / 0.0  +175.9 / 0.0  +22.4 / 0.0  0         0    69
 ======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
 
 The egress layout of the present RTL (4,476 cells) passes every check of
@@ -845,6 +851,20 @@ peaked at 13.6 GB, in detailed routing. The first attempt, with
 ``NUM_CORES=3``, was held before detailed routing while the router of the
 receive link layer ran.
 
+The receive link layer, laid out whole (43,652 cells after the flow's
+synthesis step, 46,665 instances after finishing), was run on the RTL as it
+stood before its Verible formatting, which changed only whitespace and line
+breaks (section 12.6.1). It passes every check of
+section 11.9.1 in its second attempt, with the settings of its plan row
+(section 11.9.2). Its worst setup and hold paths are both registered
+outputs of the accepted payload to the unpacker (``o_acc``), +98.9 ps at
+``WC`` and +22.4 ps at ``BC``.
+Detailed routing ran 43 of the 69 minutes with 4 threads and left 7,127
+violations after its first pass, then 587, 194 and 1, and none after its
+last. The run peaked at 16.4 GiB (``/usr/bin/time -v``), in detailed
+routing. The first attempt, with 5 router threads and no cell padding, was
+stopped in its second routing pass at 17 GB, with 2,406 violations left.
+
 The units below have not been laid out to the end.
 
 .. list-table::
@@ -853,11 +873,6 @@ The units below have not been laid out to the end.
 
    * - Unit
      - State
-   * - ``snz_link_rx``
-     - Run with ``NUM_CORES=5``. Detailed routing left 9,017 violations after
-       its first pass (43 minutes) and 2,406 at 90 percent of its second (46
-       minutes). The run was stopped there, because its router had grown to
-       17 GB and a CI run needed the memory
    * - ``snz_link_tx``
      - A run was stopped during placement to free memory
    * - ``snz_cxs_ingress``

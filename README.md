@@ -24,9 +24,9 @@ and retrain under traffic, and parity, error containment and the registers.
 No test of `make test` fails.
 
 Main is not yet release 1.0, because its layout sign-off is not complete.
-The egress, the link manager and the reduced lane unit met sign-off in
-layouts of their present RTL. The two link layers have no finished layout, and their second attempts are
-still to run. The ingress, packer and unpacker are not laid out in this
+The egress, the link manager, the receive link layer and the reduced lane
+unit met sign-off in layouts of their present RTL. The transmit link layer
+has no finished layout, and its second attempt is still to run. The ingress, packer and unpacker are not laid out in this
 release. Both builds meet 600 MHz in synthesis, and the
 small-build netlist passes its gate-level test and reset check. Section 10 of
 the datasheet lists every open item.
@@ -114,7 +114,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
 | Clock of the whole build, before placement, slow corner | 600 MHz | +44.3 ps, units linked (section 11.6) | +268.1 ps | `make synth`, `make synth-small` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager and the reduced lane unit passed on their present RTL; link layers not finished (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not finished (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,308 checks | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
@@ -162,21 +162,22 @@ small-build unit figures.
 `make pnr` lays out a unit whole where it has up to 40,000 cells, and
 otherwise at a size reduced by its own parameters. The egress (4,476 cells)
 and the link manager (13,526 cells) are laid out whole. The receive and
-transmit link layers (43,400 and 50,020 cells) are laid out whole because no
+transmit link layers (43,652 and 50,020 cells) are laid out whole because no
 parameter reduces their flit datapath. The lane unit is laid out with 2 data
 lanes and 1 spare carrying each flit in 32 beats (`DATA_LANES 2
 SPARE_LANES 1 BEATS 32`, 33,764 cells), which keeps every lane's aligner,
 deskew FIFO and PRBS checker, the repair maps, the deskew control and both
 gearboxes. The ingress, packer and unpacker have no layout, because the
 smallest sizes their parameters allow, their small builds, have 155,149,
-114,332 and 272,052 cells. The egress, the link manager and the reduced lane
-unit have been laid out, each with every net routed, no router DRC violation
-and positive setup and hold slack at both corners at 600 MHz (egress +91.8 ps
-setup at the slow corner and +27.2 ps hold at the fast corner, link manager
-+62.3 ps and +26.4 ps, lane unit +92.5 ps and +20.9 ps). The lane layout took
-110 minutes with 8 threads (5 in detailed routing) and peaked at 13.6 GB, and
-the link manager layout 46 minutes and 6.9 GB. The receive link layer
-reached detailed routing and was stopped there to free memory, and a run of
+114,332 and 272,052 cells. The egress, the link manager, the receive link
+layer and the reduced lane unit have been laid out, each with every net
+routed, no router DRC violation and positive setup and hold slack at both
+corners at 600 MHz (egress +91.8 ps setup at the slow corner and +27.2 ps
+hold at the fast corner, link manager +62.3 ps and +26.4 ps, receive link
+layer +98.9 ps and +22.4 ps, lane unit +92.5 ps and +20.9 ps). The lane
+layout took 110 minutes with 8 threads (5 in detailed routing) and peaked at
+13.6 GB, the receive link layer 69 minutes (4 threads in detailed routing)
+and 16.4 GiB, and the link manager layout 46 minutes and 6.9 GB. A run of
 the transmit link layer was stopped during placement. Section 11.9 of the
 datasheet gives the plan and every result.
 
