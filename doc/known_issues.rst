@@ -138,6 +138,10 @@ The known weaknesses are listed below.
    * - Model limits, go-back-N model
      - The go-back-N model carries data in one direction, with a two-stage
        pipeline and no slot maps or freed counts.
+   * - Model limits, selective replay model
+     - The selective replay model carries data in one direction at a window of
+       4 and sequence numbers modulo 8, without clock-level timing, the
+       no-progress count or link down (section 8.5.4).
    * - Top-level seeds
      - Most top-level tests run one seed.
    * - Large-build run lengths

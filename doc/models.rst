@@ -1,7 +1,7 @@
 ..
    ============================================================================
    models.rst
-   Rumur models of CXS activation and go-back-N
+   Rumur models of CXS activation and link replay
    ============================================================================
 
 ==================
@@ -11,14 +11,16 @@
 8.1 Design
 ==========
 
-Two protocols of the adapter are model-checked with Rumur before their RTL is
-written. ``dv/model/cxs_activation.m`` holds one CXS transmitter and one CXS
+Three protocols of the adapter are model-checked with Rumur before their RTL
+is written. ``dv/model/cxs_activation.m`` holds one CXS transmitter and one CXS
 receiver with the STOP, ACTIVATE, RUN and DEACTIVATE handshake and the credit
 loop between them. ``dv/model/go_back_n.m`` holds ``snz_link_tx`` and
 ``snz_link_rx`` of one link direction, with the retry buffer, the transmit
-pipeline, both timers and retrain. Every signal path between the two sides of a
-model has its own delay, chosen freely by the checker, so every race that the
-paths allow is explored.
+pipeline, both timers and retrain. ``dv/model/selective_replay.m`` holds the
+same two units in FEC mode, with selective replay, the receive replay buffer,
+the replay queue, both timers and retrain. Every signal path between the two
+sides of a model has its own delay, chosen freely by the checker, so every race
+that the paths allow is explored.
 
 Each model is built at the smallest size at which requests collide. The checks
 are invariants, assertions inside rules, cover points and Rumur liveness
@@ -27,7 +29,7 @@ some state that satisfies it can still be reached. A cover point that is never
 hit counts as an error, so a model passes only if every race that it lists has
 been reached.
 
-``dv/model/check_faults.py`` plants fifteen known faults, one at a time, in
+``dv/model/check_faults.py`` plants twenty-three known faults, one at a time, in
 copies of the models and requires each to be caught by the named check. It
 shows that the checks can fail.
 
@@ -42,17 +44,21 @@ planted fault is caught by its expected check.
 .. code-block:: sh
 
    mkdir -p build/model
-   rumur dv/model/cxs_activation.m --output build/model/cxs_activation.c
+   rumur dv/model/cxs_activation.m --threads 4 --output build/model/cxs_activation.c
    cc -O2 -mcx16 -o build/model/cxs_activation build/model/cxs_activation.c -lpthread
    timeout 300 build/model/cxs_activation
-   rumur dv/model/go_back_n.m --output build/model/go_back_n.c
+   rumur dv/model/go_back_n.m --threads 4 --output build/model/go_back_n.c
    cc -O2 -mcx16 -o build/model/go_back_n build/model/go_back_n.c -lpthread
    timeout 300 build/model/go_back_n
+   rumur dv/model/selective_replay.m --threads 4 --output build/model/selective_replay.c
+   cc -O2 -mcx16 -o build/model/selective_replay build/model/selective_replay.c -lpthread
+   timeout 300 build/model/selective_replay
    python3 dv/model/check_faults.py build/model/faults
 
-Rumur comes from the Debian package ``rumur`` (version v2025.02.02 was used).
-The verifier uses one thread per hardware thread of the machine on which the C
-file was generated.
+``make model`` runs the same steps through ``scripts/run_models.sh``. It and
+the fault check take the thread count from the variable ``MODEL_THREADS``
+(default 4). Rumur comes from the Debian package ``rumur`` (version
+v2025.02.02 was used).
 
 8.3 CXS Activation Model
 ========================
@@ -129,7 +135,7 @@ it left open decided as listed. They are part of the specification.
    link is down in ACTIVATE it holds the upstream in ACTIVATE.
 6. The ingress lowers CXSACTIVEACK in DEACTIVATE as soon as every credit is
    back, whether or not the link is active. A version that waits for the link
-   fails liveness (fault ``stop_needs_link`` in section 8.5).
+   fails liveness (fault ``stop_needs_link`` in section 8.6).
 7. The ingress grants only in RUN, while the link is active and fewer than
    CXS_MAX_CREDIT credits are outstanding. It may grant in the clock in which
    it enters RUN. It grants nothing in DEACTIVATE, although the CXS reference
@@ -289,7 +295,7 @@ that they left open decided as listed. They are part of the specification.
    because it carries the next new sequence number, and it can be a full
    RETRY_DEPTH ahead (d = 128 in the large build), while a duplicate can be a
    full RETRY_DEPTH behind. A single split of the sequence space at 128 cannot
-   tell these two apart (section 8.6.1).
+   tell these two apart (section 8.7.1).
 2. A flit that is ahead, or a flit with a bad CRC, puts the receiver into
    discard state and requests one NAK if it was not already in discard state.
    Further errors in discard state request nothing.
@@ -312,7 +318,7 @@ that they left open decided as listed. They are part of the specification.
 9. Replay flits are sent on consecutive flit cycles from the first flit cycle
    of the replay. No idle flit is sent during a replay, so the retry buffer
    read must be started early enough to fill the first replay flit cycle
-   (section 8.6.2).
+   (section 8.7.2).
 10. Retrain also drops the flits in the ``snz_link_tx`` pipeline. They are
     sent again by the replay that follows, because they were written into the
     retry buffer when they were built.
@@ -396,11 +402,264 @@ States          Rules fired    Time         User time   Memory      Result
 8,278,012       51,355,672     103-136 s    158-167 s   391 MiB     pass
 ==============  =============  ===========  ==========  ==========  ==========
 
-8.5 Planted Faults
+A later run by ``make model`` on 4 threads, on a machine shared with other
+jobs, reached the same counts in 83 s.
+
+8.5 Selective Replay Model
+==========================
+
+8.5.1 Contents
+--------------
+
+The model holds data traffic in one direction in FEC mode. The transmitter is
+``snz_link_tx`` and the receiver is ``snz_link_rx`` of the far side, both with
+selective replay. The reverse direction carries the far acknowledge and at most
+one NAK run in every flit, and carries no data of its own. The sizes are given
+in the table.
+
+===================  =======  ==============================================================
+Constant             Value    Meaning
+===================  =======  ==============================================================
+SEQ_MOD              8        3-bit sequence numbers (512 in the RTL)
+RETRY_DEPTH          4        window, retry buffer rows and receive buffer rows (256 or 64)
+FIRST_ID             3        number of the first data flit
+NUM_PACKETS          6        data flits sent (3 to 8), so the sequence wraps once
+QUEUE_DEPTH          2        runs in the replay queue
+FWD_DEPTH            2        flits on the forward wire
+REV_DEPTH            2        flits on the reverse wire
+===================  =======  ==============================================================
+
+RETRY_DEPTH 4 is the smallest window in which runs collide. It can hold two
+missing runs with a held flit between them, one of them two flits long (for
+example 3 missing, 4 held, 5 and 6 missing), so a run can wait behind another
+at both ends of the link. A window of 2 holds one run only, and a window of 3
+holds two runs only when both are single flits. With SEQ_MOD equal to twice
+RETRY_DEPTH the model has the ratio of the large build, in which a duplicate a
+whole window behind and an idle flit a whole window ahead lie closest together.
+The small build's ratio of 8 leaves more room.
+
+Numbering starts at 3 instead of 0. The protocol uses numbers only modulo
+SEQ_MOD, so the first number only places the wrap. Six data flits then fill
+the window, slide it by more than a window and cross from 7 to 0 with the
+window full. A first version of the model that numbered from 0, sent nine
+flits and kept the NAK timer expiry as a state bit reached 16,443,734 states in
+257 s, too close to the limit of 300 s.
+
+The transmitter holds the next number, the oldest unacknowledged number, the
+retry buffer rows and the replay queue. On each flit cycle it sends the timer
+replay of the oldest unacknowledged flit if the replay timer expires, else the
+next number of the run at the head of the replay queue, else a new data flit if
+one is offered and the window has room, else an idle flit that carries the next
+number. Replays are read from the retry buffer. A freed row is undefined in the
+model, so a replay that reads one is an error.
+
+The receiver holds the expected number ``e``, the highest next number ``h``
+shown by the sender, the request pointer ``p``, and the held bitmap and the
+receive replay buffer, both indexed by sequence modulo RETRY_DEPTH. The
+delivery of a held flit is a step of its own, so arrivals, acknowledges and
+replays fall between the deliveries of a backlog in every order.
+
+The paths between the two sides are listed in the table.
+
+==========================  =====================================================  =======================
+Path                        Model                                                  Direction
+==========================  =====================================================  =======================
+Data and idle flits         in-order channel of FWD_DEPTH flits                    transmitter to receiver
+Acknowledge and NAK run     in-order channel of REV_DEPTH headers                  receiver to transmitter
+==========================  =====================================================  =======================
+
+Either wire can lose any flit. A corrupted flit is counted as bad and does
+nothing else, so it acts as a lost flit and the model has lost flits only. A
+lost reverse flit loses its acknowledge and its NAK run. Losses are not
+bounded, because the state space stays finite without a bound.
+
+Timers hold no state. Each can expire whenever its condition holds, as the
+eager timers of section 8.4.1 can. The replay timer can expire whenever flits
+are outstanding, and its replay takes the flit cycle in which it expires. The
+NAK timer can expire whenever ``e`` is missing and ``p`` lies above ``e``, and
+its run takes the next reverse header. Retrain is either enabled, as a request
+at any time, or disabled, and both are explored in one run.
+
+A retrain empties both wires. The receiver keeps ``e``, ``h``, its held flits
+and the missing numbers, and the transmitter keeps its numbers and the retry
+buffer and replaces its replay queue with one run of every unacknowledged
+flit.
+
+8.5.2 Rules
+-----------
+
+The rules below are those of the architecture for FEC mode, with the points
+that it left open decided as listed. Numbers are compared modulo 512 in the RTL
+and modulo SEQ_MOD in the model.
+
+1. For a good data flit with number ``s`` and d = (s - e) mod 512, a flit with
+   d = 0 is delivered, unless ``e`` is held. The arriving copy is then dropped
+   and the held copy is delivered next (section 8.7.5). A flit with d from 1
+   to RETRY_DEPTH - 1 is held unless it is already held, and is then dropped.
+   Any other data flit is a duplicate and is dropped.
+2. Every good flit shows the sender's next number ``N``, which is a data
+   flit's number + 1 or an idle flit's number. If (N - e) mod 512 is from 1 to
+   RETRY_DEPTH and above (h - e) mod 512, ``h`` becomes ``N``. A number from
+   ``e`` to ``h - 1`` that is not held is missing. The numbers that one flit
+   newly shows are consecutive and none of them is held, so one flit finds at
+   most one new run.
+3. Runs are formed when a header is sent, not when they are found. Numbers
+   from ``e`` to ``p - 1`` have been requested. Each reverse header carries
+   the run of the NAK timer if it has expired, else the lowest missing run at
+   or above ``p``, from its first missing number up to the next held number or
+   ``h``. ``p`` then moves past the run sent. Runs found faster than headers
+   leave wait without limit and go out lowest first, adjacent runs found one
+   after another go out as one run, and the receiver never drops a run.
+4. The NAK timer runs while ``e`` is missing and ``p`` lies above ``e``, so it
+   starts when the run at ``e`` is first requested. It restarts when ``e``
+   advances and when it expires. Its run starts at ``e``, ends at the next held
+   number or ``h``, and goes ahead of new runs.
+5. Every reverse header carries the acknowledge ``e - 1``, with or without a
+   NAK run.
+6. The transmitter applies the acknowledge of a header before its NAK run. A
+   run starts at or after the acknowledge in its own header, so it holds no
+   acknowledged number when it arrives, and it holds no number not yet sent,
+   because ``h`` never passes the transmitter's next number. Both are checked.
+   An RTL transmitter ignores such numbers.
+7. The replay queue holds runs in arrival order and does not merge them. A run
+   that arrives at a full queue is dropped and counted, and the NAK timer
+   requests it again once ``e`` reaches it. The model's queue holds two runs,
+   the smallest queue in which a run waits behind another and a third is
+   dropped. No check depends on the depth (a variant with one run passes,
+   section 8.5.5), so the RTL depth is a matter of throughput.
+8. Numbers of a queued run that have been acknowledged by the time the run
+   reaches them are skipped without a flit cycle, and a run left with no
+   numbers leaves the queue. Their rows are free and the receiver has
+   delivered them.
+9. The timer replay goes ahead of the replay queue and leaves it unchanged. A
+   flit in a queued run can therefore be sent twice, and the receiver drops the
+   second copy.
+10. After a retrain the receiver takes every known run as requested
+    (``p`` = ``h``) and drops an expired NAK timer run, because the transmitter
+    replays every unacknowledged flit in order as one run that replaces its
+    replay queue. The receiver drops the replayed flits that it holds.
+
+8.5.3 Properties
+----------------
+
+The model checks the properties in the table.
+
+================================================  =========  ======================================================================
+Property                                          Kind       Condition
+================================================  =========  ======================================================================
+data flit delivered out of order or twice         assertion  a flit delivered from the wire is the next packet in order
+held flit delivered out of order or twice         assertion  a flit delivered from the buffer is the next packet in order
+flit held outside the receive window              assertion  a flit is held only from ``e + 1`` to ``e + RETRY_DEPTH - 1``
+held entry holds another flit                     assertion  a flit dropped as already held has the held flit's number
+flit classified as duplicate is not a duplicate   assertion  its true number is up to RETRY_DEPTH behind ``e``
+next number misread across the wrap               assertion  the modulo next number gives the true number
+replay of a number outside the retry window       assertion  every replay reads the row of a sent, unacknowledged flit
+acknowledge ahead of the transmitted sequence     assertion  on every acknowledge taken
+acknowledge misread across the wrap               assertion  the modulo advance gives the true number
+acknowledge ahead of delivery                     assertion  on every acknowledge taken
+NAK run outside the retry window                  assertion  every NAK run lies from oldest unacknowledged to next - 1
+acknowledge behind delivery                       invariant  oldest unacknowledged <= ``e``
+requests between e and the highest number seen    invariant  ``e`` <= ``p`` <= ``h``
+highest number seen was sent                      invariant  ``h`` <= next
+retry window                                      invariant  at most RETRY_DEPTH flits outstanding
+held flits inside the receive window              invariant  every held row holds its own flit from ``e`` to ``e + RETRY_DEPTH - 1``
+every packet delivered and acknowledged           liveness   all delivered and all acknowledged
+================================================  =========  ======================================================================
+
+The packet number in each flit is checker state, as in the go-back-N model.
+The window invariant shows that the transmitter never sends beyond its window,
+and the receive window assertion and invariant show that no held flit is
+written outside the window or over another. A read of an empty receive buffer
+row or of a freed retry buffer row is an error too, because both are
+undefined. Because retrain can be disabled, the liveness property shows that
+NAK runs and the two timers recover from every reachable state once losses
+stop.
+
+The model hits each cover point in the table.
+
+================================================  ===================================================
+Cover point                                       Case
+================================================  ===================================================
+two missing runs in the window                    two runs pending at the receiver
+second NAK run queued                             two runs pending at the transmitter
+NAK dropped at a full replay queue                rule 7
+timer replay of a flit in a queued NAK run        a NAK run and a timer replay of the same flit
+replay written while held flits drain             a replay arriving during a backlog drain
+flit at e while its held copy waits               rule 1, section 8.7.5
+held flit received again                          rule 1, the replay after a retrain
+retrain during a backlog                          rule 10
+NAK run across the sequence wrap                  sequence wrap
+delivery across the sequence wrap                 sequence wrap
+duplicate a whole window behind                   a timer replay a whole window behind ``e``
+idle flit a whole window ahead                    rule 2
+NAK timer repeats the run at e                    rule 4
+queued run partly acknowledged before its replay  rule 8
+queued run wholly acknowledged before its replay  rule 8
+================================================  ===================================================
+
+8.5.4 What the Model Leaves Out
+-------------------------------
+
+The model leaves out the points below.
+
+* Data in the reverse direction, slot maps, remote credits and freed counts,
+  as in section 8.4.4.
+* The FEC code. A corrected flit is a good flit, and an uncorrectable or
+  CRC-bad flit acts as a lost flit.
+* The no-progress count, the bad-flit run and the lane correction rule, which
+  start a retrain. Retrain is a request at any time.
+* Link down, reset and the counters.
+* Timer values and the round trip. Timers expire at free moments.
+* Clock-level timing. Flit cycles of the two sides are steps in any order, so
+  the model does not show that the receiver delivers one flit per flit cycle
+  or that a replay is read a clock ahead of its flit cycle. The idle flit that
+  this read may cost ahead of a replay is left out of the committed model. A
+  variant that allows it passes (section 8.5.5) but takes about twice as long,
+  so it is left out to keep the run well inside the limit.
+* The two-port RAM of the receive replay buffer. The model shows that a
+  replay is written while held flits drain, and the RAM wrapper must take the
+  write and the read in one clock.
+* Fairness, as in section 8.4.4.
+* Larger sizes: the sequence ratio of 8 of the small build, longer runs, more
+  than two queued runs, more than six flits and deeper wires.
+
+8.5.5 Results
+-------------
+
+The table gives the run of the committed model by ``make model`` on 4
+threads, on a machine shared with other jobs. Most of the time is spent in the
+liveness proof. The memory was measured in a separate run of the same
+verifier.
+
+==============  =============  ===========  ==========  ==========
+States          Rules fired    Time         Memory      Result
+==============  =============  ===========  ==========  ==========
+5,521,197       35,009,284     92 s         239 MiB     pass
+==============  =============  ===========  ==========  ==========
+
+The variants below were each run once with the change named, to test the
+decisions of section 8.5.2. They are not committed.
+
+============================================================  ==========  ========  ================================================
+Variant                                                       States      Time      Result
+============================================================  ==========  ========  ================================================
+data flit at e delivered even when e is held (architecture)   9,547       0 s       invariant "held flits inside the receive window"
+                                                                                    failed (section 8.7.5)
+NAK timer also before the run at e is first requested         5,521,197   78 s      pass
+replay queue of one run, its second-run cover point removed   1,922,499   23 s      pass
+NAK timer removed, its cover point removed                    493,651     6 s       pass
+replay timer removed, its cover point removed                 3,098,983   41 s      pass
+an idle flit may take the place of the next flit in any       10,066,223  146 s     pass
+flit cycle
+first version: from 0, nine flits, NAK timer as a state bit   16,443,734  257 s     pass
+============================================================  ==========  ========  ================================================
+
+8.6 Planted Faults
 ==================
 
 ``check_faults.py`` applies each fault in the table to a copy of its model and
-expects the named check to fail. The measured run caught all fifteen in 182 s.
+expects the named check to fail. The run by ``make model`` on 4 threads caught
+all twenty-three in about 227 s.
 
 =============================  ==============  ===========================================================  =======================================================
 Fault                          Model           Change                                                        Caught by
@@ -420,16 +679,26 @@ empty_nak_counted              go-back-N       a NAK with nothing to replay is c
 retrain_keeps_count            go-back-N       retrain keeps the no-progress count (finding 4)              retrain from replays without a corrupted flit
 window_one_too_wide            go-back-N       window test uses <= RETRY_DEPTH                              retry window
 retrain_without_replay         go-back-N       retrain starts no replay                                     retrain from replays without a corrupted flit
+window_one_too_wide            selective       window test uses <= RETRY_DEPTH                              retry window
+duplicate_held_as_ahead        selective       a duplicate RETRY_DEPTH behind is held                       flit held outside the receive window
+ack_of_highest_received        selective       acknowledge carries h - 1 instead of e - 1                   acknowledge ahead of delivery
+idle_shows_one_more            selective       an idle flit shows its number + 1 as the next number         highest number seen was sent
+drain_keeps_entry              selective       a delivered held flit stays in the held bitmap               held flits inside the receive window
+acknowledged_not_skipped       selective       acknowledged numbers of a queued run are replayed            replay of a number outside the retry window
+duplicate_moves_next_seen      selective       a duplicate's next number can move h                         next number misread across the wrap
+ack_only_with_nak              selective       acknowledge taken only from headers with a NAK run           every packet delivered and acknowledged
 =============================  ==============  ===========================================================  =======================================================
 
-A NAK that is ignored during a replay, or the NAK timer removed, is not caught.
-Both only slow recovery, because the replay in progress or the replay timer
-still resends every lost flit.
+A NAK that is ignored during a replay, or the NAK timer removed, is not caught
+in the go-back-N model. Both only slow recovery, because the replay in progress
+or the replay timer still resends every lost flit. In the selective replay
+model the NAK timer removed, or the replay timer removed, is not caught either
+(section 8.5.5), because each timer alone recovers every lost flit.
 
-8.6 Counterexamples and Directed Tests
+8.7 Counterexamples and Directed Tests
 ======================================
 
-8.6.1 Idle Flit a Whole Window Ahead
+8.7.1 Idle Flit a Whole Window Ahead
 ------------------------------------
 
 The first run of the go-back-N model, with the half-space comparison of the
@@ -458,7 +727,7 @@ Expected   One NAK with acknowledge 255 after the first bad flit, and no further
            the local acknowledge reaches 127. The assertion on the idle flit does not fire.
 =========  ==================================================================================================
 
-8.6.2 Idle Flit During a Replay
+8.7.2 Idle Flit During a Replay
 -------------------------------
 
 Sequence rule 9 came from two variants of the model that let the transmitter
@@ -496,11 +765,11 @@ Expected   The lane monitor sees the replayed flits on consecutive flit cycles w
            receiver, and the no-progress count is 1 after the replay.
 =========  ==================================================================================================
 
-8.6.3 Activation Handshake
+8.7.3 Activation Handshake
 --------------------------
 
 No counterexample arose in the activation model except from the planted faults
-of section 8.5. The tests below drive the races that the cover points of section
+of section 8.6. The tests below drive the races that the cover points of section
 3.3 reach, with the outcome that the model requires. They are written for the
 ingress and egress unit testbenches, with the far side played by the
 testbench.
@@ -537,7 +806,7 @@ testbench.
      - Egress link falls in ACTIVATE.
      - Request held until CXSACTIVEACK, then RUN and DEACTIVATE, no flit sent, every credit returned.
 
-8.6.4 Go-Back-N Directed Tests
+8.7.4 Go-Back-N Directed Tests
 ------------------------------
 
 The tests below come from the planted faults and cover points of the
@@ -572,3 +841,73 @@ adapters back to back.
    * - G7
      - Retrain requested with flits outstanding and in the pipeline.
      - Every unacknowledged flit replayed, no loss, count restarted at 1.
+
+8.7.5 Flit at e While Its Held Copy Waits
+-----------------------------------------
+
+The architecture delivers every good data flit at ``e``. A variant of the
+selective replay model that followed this rule failed the invariant on held
+flits after 9,547 states. Flits 3 and 4 were sent and 3 was lost. Flit 4 was
+held, the timer replay of 3 arrived and was delivered, and ``e`` became 4 with
+flit 4 held and waiting for its delivery step. The acknowledge of 3 reached the
+transmitter, whose replay timer then sent the oldest unacknowledged flit, 4.
+That copy arrived at ``e`` and was delivered, so ``e`` became 5 while row 0
+still held flit 4. The stale entry lies behind ``e``. When ``e`` comes round to
+the row again it is delivered in place of flit 8, or it makes the receiver
+drop flit 8 as already held.
+
+In the RTL the same meeting is expected after a retrain during a backlog. The
+replay of every unacknowledged flit arrives at one flit per flit cycle, in
+step with the delivery of the held flits, so each replayed copy of a held flit
+can arrive at ``e`` in the flit cycle in which its held copy is due. The fix is
+rule 1 of section 8.5.2, under which the arriving copy is dropped and the held
+copy is delivered. Delivering the arriving copy and freeing the held entry in
+the same clock is equivalent.
+
+The table gives the directed test.
+
+=========  ==================================================================================================
+Step       Stimulus and expected result
+=========  ==================================================================================================
+Stimulus   Data flits 10 to 20 sent, flit 10 lost and 11 to 20 held. A retrain is requested before any replay
+           of 10 arrives, and the replay after the retrain sends 10 to 20 on consecutive flit cycles. Traffic
+           then goes on past the next use of the same receive buffer rows.
+Expected   Packets of 10 to 20 delivered once each and in order, the ten replayed copies of 11 to 20 dropped as
+           duplicates, the held set empty after the drain, and every later packet delivered exactly, including
+           those that reuse the rows of 10 to 20.
+=========  ==================================================================================================
+
+8.7.6 Selective Replay Directed Tests
+-------------------------------------
+
+The tests below come from the cover points of the selective replay model. They
+are written for the top-level testbench with two FEC builds back to back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 47 47
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - S1
+     - Flits 10, 12 and 13 lost within one round trip.
+     - NAK runs (10, 1) and (12, 2) sent once each in that order, only those three flits replayed, every packet delivered once and in order.
+   * - S2
+     - Replay timer set below the round trip, the oldest unacknowledged flit lost, so its NAK run and its timer replay meet.
+     - The flit sent by both, the later copy dropped as a duplicate, delivery in order.
+   * - S3
+     - Flits 10 and 25 lost, the replay of 10 arrives first, and the replay of 25 arrives while 11 to 24 drain.
+     - Flit 25 held during the drain and delivered in its turn. The receive buffer's assertions do not fire.
+   * - S4
+     - A loss of 64 consecutive flits followed, within one round trip, by more single-flit losses than the replay queue holds runs.
+     - NAK runs that find the replay queue full dropped and counted, their flits recovered by the NAK timer, no loss.
+   * - S5
+     - Flits 506 to 511 and 0 to 3 lost.
+     - One NAK run (506, 10), the ten flits replayed in order across the wrap, each packet delivered once.
+   * - S6
+     - Replay timer set below the round trip with RETRY_DEPTH flits outstanding, so that a timer replay arrives a whole window behind ``e``.
+     - Duplicate dropped and counted, no flit held, no NAK.
+   * - S7
+     - Flits 10 and 15 lost and the NAK run of 15 lost, with the replay timer set well above the NAK timer.
+     - Flit 10 replayed from its NAK run, and the run of 15 requested again by the NAK timer once ``e`` reaches 15. Every packet delivered once.

@@ -193,7 +193,7 @@ apb_regs         Read in core reset ends with PSLVERR, then the registers of    
 ===============  ===================================================================  ============
 
 The tests below cover the design review findings, resets and the go-back-N
-cases of the protocol models (section 8.6). The tests that
+cases of the protocol models (section 8.7). The tests that
 need replay or lane repair fail until those features are complete.
 
 =====================  ============================================================  ============
@@ -228,9 +228,9 @@ flit_errors_1e3        Flit error rate 1e-3 both ways, mixed traffic, no loss or
 flit_errors_1e2        As above at 1e-2                                              large, small
 idle_window_ahead      Data flits 0 to RETRY_DEPTH - 1 corrupted, PHY delay 80       large, small
                        clocks, window full, one NAK with acknowledge 255 (models
-                       section 8.6.1)
+                       section 8.7.1)
 replay_no_idle         Burst from one port with its first flit corrupted, one        large, small
-                       replay of the whole burst, one NAK (section 8.6.2)
+                       replay of the whole burst, one NAK (section 8.7.2)
 idle_errors            Every 1000th idle flit corrupted both ways for 100,000        large, small
                        clocks (200,000 small), one NAK per error, nothing
                        replayed, no retrain (G1, finding 11)

@@ -4,12 +4,14 @@
 # Plants known faults in the Rumur models
 # =============================================================================
 
+import os
 import pathlib
 import subprocess
 import sys
 
 MODEL_DIR = pathlib.Path(__file__).resolve().parent
 TIMEOUT_S = 600
+THREADS = os.environ.get("MODEL_THREADS", "4")
 
 # Each fault: model, name, original text, planted text, message expected
 FAULTS = [
@@ -76,6 +78,38 @@ FAULTS = [
      "  if tx_oldest != tx_next then\n    start_replay(tx_oldest);\n  endif;\n\n  corrupted",
      "  corrupted",
      "retrain from replays without a corrupted flit"),
+    ("selective_replay", "window_one_too_wide",
+     "outstanding() < RETRY_DEPTH then",
+     "outstanding() <= RETRY_DEPTH then",
+     'invariant "retry window" failed'),
+    ("selective_replay", "duplicate_held_as_ahead",
+     "elsif offset < RETRY_DEPTH then",
+     "elsif offset <= RETRY_DEPTH then",
+     "flit held outside the receive window"),
+    ("selective_replay", "ack_of_highest_received",
+     "back.ack_next := rx_expected;",
+     "back.ack_next := rx_next_seen;",
+     "acknowledge ahead of delivery"),
+    ("selective_replay", "idle_shows_one_more",
+     "note_next(f.id);",
+     "note_next(f.id + 1);",
+     'invariant "highest number seen was sent" failed'),
+    ("selective_replay", "drain_keeps_entry",
+     "  rx_held[rx_row(0)] := false;\n",
+     "",
+     'invariant "held flits inside the receive window" failed'),
+    ("selective_replay", "acknowledged_not_skipped",
+     "      skip_acknowledged();\n",
+     "",
+     "replay of a number outside the retry window"),
+    ("selective_replay", "duplicate_moves_next_seen",
+     "if ahead <= RETRY_DEPTH &",
+     "if ahead < SEQ_MOD &",
+     "next number misread across the wrap"),
+    ("selective_replay", "ack_only_with_nak",
+     "      free_acknowledged(advance);",
+     "      if b.nak then free_acknowledged(advance); endif;",
+     'liveness property "every packet delivered and acknowledged" violated'),
 ]
 
 
@@ -83,10 +117,11 @@ def run_fault(build, model, name, old, new, expected):
     text = (MODEL_DIR / f"{model}.m").read_text()
     if text.count(old) != 1:
         return f"original text found {text.count(old)} times"
-    stem = build / f"fault_{name}"
+    stem = build / f"fault_{model}_{name}"
     stem.with_suffix(".m").write_text(text.replace(old, new))
-    subprocess.run(["rumur", str(stem.with_suffix(".m")), "--output",
-                    str(stem.with_suffix(".c"))], check=True,
+    subprocess.run(["rumur", str(stem.with_suffix(".m")), "--threads",
+                    THREADS, "--output", str(stem.with_suffix(".c"))],
+                   check=True,
                    stdout=subprocess.DEVNULL)
     subprocess.run(["cc", "-O2", "-mcx16", "-o", str(stem),
                     str(stem.with_suffix(".c")), "-lpthread"], check=True)

@@ -85,7 +85,7 @@ one per core (`make test JOBS=2`).
 | `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
 | `make coverage` | Every test of `make test` on instrumented builds in `build/coverage`, then `make coverage-report`: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt`. CI runs its tests instrumented and calls `make coverage-report COV_DIR=build` |
 | `make regress` | Every top-level test with seeds 1 to 10 on both builds |
-| `make model` | Rumur runs of the two protocol models |
+| `make model` | Rumur runs of the three protocol models and their planted faults |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
 | `make pnr` | Layout of the units in `syn/pnr_plan.txt` (or one with `UNIT=<module>`) through routing, checked at the slow and fast corners |
@@ -116,7 +116,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Proofs of the credit, window, order and buffer invariants | pass | 8 of 8 (5 unbounded, 3 bounded) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 28 of 31 caught, 1 equivalent, 2 waived | | `make mutants` |
-| Protocol model checks and planted protocol faults caught | pass, every fault | 7,520 and 8,278,012 states, 15 of 15 faults | | `make model` |
+| Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 5,521,197 states, 23 of 23 faults | | `make model` |
 | CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,237 s; two cores: 4,014 s | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
