@@ -99,6 +99,9 @@ The missing features and tests are listed below.
        unconnected, so the bad-flit run is checked at the top level only.
    * - Top-level register tests
      - The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
+   * - FEC mode
+     - FEC mode is specified in section 13 and not yet built. There is no
+       RTL, no ``FEC`` parameter and no test of it.
 
 10.4 Weaknesses
 ===============
@@ -115,10 +118,6 @@ The known weaknesses are listed below.
      - make gate-test runs one short test (gate_smoke, 1,727 clocks). Replay,
        retrain, lane repair, the register paths and the error handling are
        not exercised at gate level, and no timing is checked.
-   * - Verible formatting
-     - The RTL has not been formatted with Verible, because the project's
-       format settings are not chosen yet and the default settings rewrite the
-       aligned port lists.
    * - Undriven outputs in make elab
      - The Yosys check does not report an undriven top-level output. Verilator's
        UNDRIVEN warning in make lint covers it.
@@ -154,9 +153,13 @@ The known weaknesses are listed below.
    * - Power-up
      - Both resets must be held together for at least three clocks of each
        clock.
-   * - Testbench self-test
-     - tb_selftest checks the testbench's own monitors, runs by the command in
-       section 12 and is not part of make test.
+   * - FEC reference code
+     - The C code of the FEC reference and its SystemVerilog check in the
+       self-test were written from the same reading of the code definition, so
+       an error common to both (byte order, interleave or parity positions)
+       would not be found by comparing them. The only outside values are
+       those of the example of section 13.4.5, which the self-test checks.
+       No published vectors exist for this code.
    * - Unit testbenches
      - The unit testbenches were written together with their units, and their
        expected values come from models written from the unit design. Only the

@@ -742,39 +742,116 @@ random value. ``-GSMALL=0`` builds the large build.
 
 The components are checked without the adapter by ``tb_selftest``: the CRC
 path against the zlib check value of ``123456789`` and against a bitwise
-CRC-32, an upstream driver looped back to a downstream responder with its
-packets decoded by a CXS monitor, the PRBS check of the lane monitor against
-a bit-serial PRBS-31 generator and the first word of lane 0 given in section
-3.6, and a behavioral flit transmitter with one failing lane feeding both
-lane monitors. Each part also applies a fault (a misplaced start pointer, a
-broken PRBS word, a PRBS run of 100 clocks, a corrupted flit, acknowledges
-and freed counts held back) and checks that it is flagged.
+CRC-32, the FEC reference code of section 12.5.1, an upstream driver looped
+back to a downstream responder with its packets decoded by a CXS monitor, the
+PRBS check of the lane monitor against a bit-serial PRBS-31 generator and the
+first word of lane 0 given in section 3.6, and a behavioral flit transmitter
+with one failing lane feeding both lane monitors. Each part also applies a
+fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
+clocks, a corrupted flit, acknowledges and freed counts held back) and checks
+that it is flagged.
+
+``make test`` builds and runs the self-test in both builds as the unit
+``selftest`` of ``scripts/run_unit.sh``, from the file list
+``dv/unit/selftest/files.f`` with seed 1, and it is counted with the unit
+results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
 
 .. code-block:: sh
 
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     -CFLAGS -O1 -GSMALL=1 +incdir+dv/tb +incdir+dv/tests dv/tb/snz_tb_if.sv \
-     dv/tb/snz_tb_pkg.sv dv/tb/tb_selftest.sv dv/tb/snz_tb_crc.c \
-     --top-module tb_selftest -LDFLAGS -lz -Mdir build/verif/self_small -o tb_selftest
-   build/verif/self_small/tb_selftest +SEED=1
+   make unit-selftest-small JOBS=3
+   build/unit_selftest_small/obj/tb_selftest +SEED=1 +TEST=fec
+
+12.5.1 FEC reference code
+-------------------------
+
+``dv/tb/snz_tb_fec.c`` implements the Reed-Solomon code of FEC mode
+(section 13.4) from its definition, for the lane monitor of that mode. FEC
+mode is not built yet, so no test of the adapter calls it.
+
+The C code builds log and antilog tables from the polynomial at its first
+call. Its DPI-C functions are imported in ``snz_tb_pkg`` and are listed below.
+
+========================  ==================================================================
+Function                  Result
+========================  ==================================================================
+``snz_tb_fec_encode``     The flit with CRC and parity filled in. Input bytes 232 to 239
+                          and 252 to 255 are ignored.
+``snz_tb_fec_syndromes``  S0 of codeword ``c`` in byte ``2c`` and S1 in byte ``2c+1`` of a
+                          64-bit value
+``snz_tb_fec_decode``     The corrected flit, the status of codeword ``c`` in bits
+                          ``2c+1:2c`` (``FEC_CLEAN`` 0, ``FEC_CORRECTED`` 1,
+                          ``FEC_UNCORRECTABLE`` 2) and its corrected symbol ``j`` in bits
+                          ``6c+5:6c``, zero unless corrected
+========================  ==================================================================
+
+A correction is reported as codeword and symbol only. The logical lane of a
+symbol (section 13.4.4) is left to the lane monitor.
+
+The self-test checks the C code against a second implementation in
+``tb_selftest`` that shares no table with it. It multiplies in GF(2^8) by
+shift and add, forms S0 as a direct sum and S1 by Horner's rule, solves the
+two parity equations in closed form and takes the CRC from the bitwise CRC-32
+of the testbench instead of zlib. With A and B the syndromes of a codeword
+whose parity is zero, the parity is p59 = (A + B alpha^-58) / (1 + alpha) and
+p58 = A + p59. The checks are listed below.
+
+===============  ========================================================  ==========
+Part             Checks                                                    Cases
+===============  ========================================================  ==========
+Field            alpha^8 equals 0x1D and alpha has order 255               2
+Example          The flit, syndromes and outcomes of the example of        6
+                 section 13.4.5
+Encoder          Random flits encoded by the C code keep their data        200 flits
+                 bytes, carry the bitwise CRC taken with zero parity and
+                 the closed-form parity, have zero syndromes in both
+                 implementations and decode clean
+Decode rule      Random 2048-bit values give the same syndromes in both    200 values
+                 implementations, and the C status, position and
+                 corrected flit equal the rule applied in SystemVerilog
+Single errors    Every codeword, symbol and error value is corrected to    65,280
+                 the original flit and reported at its codeword and
+                 symbol, with the other codewords clean
+Double errors    Every pair of symbols of every codeword, with random      8,064
+                 nonzero errors that are equal in about a tenth of the
+                 cases, is never decoded clean, and its outcome equals
+                 the rule
+Word errors      Every 32-bit word, inverted and with three random         256
+                 nonzero errors in each of its bytes, is corrected in
+                 every codeword at that word's index
+===============  ========================================================  ==========
+
+With seed 1 the FEC part made 85,272 checks in each build, and the whole
+self-test 331,081 in the small build (``make unit-selftest-small``) and
+594,372 in the large build (``make unit-selftest-large``), and none failed. Of the
+double errors, 6,289 were uncorrectable and 1,775 were corrected at a wrong
+symbol, as the rule gives for them. A clean build and run took 54 s (small)
+and 51 s (large) of wall time at ``JOBS=3`` on an eight-core machine shared
+with other work.
+
+A scratch copy of ``snz_tb_fec.c`` with the polynomial 0x12D, which is also
+primitive, was run once and failed the self-test with 75,890 of its FEC
+checks failed, from the parity and the syndromes of the first encoded flit
+on.
 
 12.6 Continuous integration
 ===========================
 
-``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052, slang
-and Yosys, and then runs ``make -k -j$JOBS`` on lint, elaboration, the unit
-tests, the top-level tests of both builds and the proofs, followed by
-``make mutants`` and ``make coverage-report COV_DIR=build``. It sets
-``COVERAGE=1``, so the unit and top-level testbenches are built instrumented
-once and the coverage report is read from the data files of the same test
-runs. The top-level mutants start from these builds and are instrumented too.
+``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052,
+slang, Yosys and ``verible-verilog-format``, and then runs ``make -k
+-j$JOBS`` on lint, elaboration, the unit tests with the testbench self-test,
+the top-level tests of both builds and the proofs, followed by ``make
+mutants`` and ``make coverage-report COV_DIR=build``. It sets ``COVERAGE=1``,
+so the unit and top-level testbenches are built instrumented once and the
+coverage report is read from the data files of the same test runs. The
+top-level mutants start from these builds and are instrumented too.
 ``JOBS`` defaults to the number of cores and is passed down to every script.
 Each step uses it as follows:
 
 =========================  ==================================================================
 Step                       Parallel work
 =========================  ==================================================================
-``make lint``              One Verilator and one slang run per build.
+``make lint``              One Verible format check of every RTL file (section 12.6.1), then one
+                           Verilator and one slang run per build.
 ``make elab``              One Yosys run per build. The hierarchy is kept, and each distinct
                            module netlist is checked once (identical instances, such as the
                            four receive streams of the large build, share one check). A
@@ -830,7 +907,72 @@ testbench cut the run time of review_quantum_shares in the small build by 5
 to 10 percent, and its compile took about 40 percent more CPU time. Neither
 was taken.
 
-12.6.1 Run time
+12.6.1 RTL format
+-----------------
+
+Every file under ``rtl/`` is formatted with ``verible-verilog-format`` and the
+settings in ``rtl/lint/verible_format.flags``. The settings keep the hand
+alignment of the RTL as written and fix indentation and spacing. They are
+listed below.
+
+=============================================  ======================================================
+Setting                                        Effect
+=============================================  ======================================================
+``--column_limit=100``                         Most of the RTL was written within 100 columns. A line
+                                               over the limit keeps its own breaks
+                                               (``--try_wrap_long_lines=false``).
+``--indentation_spaces=2``                     Two spaces a level.
+``--wrap_spaces=4``                            Four spaces for a wrapped line.
+``--*_indentation=indent``                     Port, parameter and connection lists are indented by
+                                               one level (ports, formal parameters, named ports and
+                                               named parameters).
+``--*_alignment=preserve``                     Column alignment is kept as written in port and
+                                               parameter lists, declarations, assignments, named
+                                               connections, case items, enums and structs.
+``--compact_indexing_and_selections=false``    Operators inside an index keep their spaces when
+                                               Verible wraps a line.
+``--failsafe_success=false``                   A file that does not parse is an error.
+=============================================  ======================================================
+
+``make lint``, ``make lint-large`` and ``make lint-small`` first
+run ``scripts/check_format.sh``. It formats every ``.sv`` file under ``rtl/``
+to a scratch file and fails on any difference, on a file that the formatter
+cannot format and on a missing formatter. The output is compared rather than
+using ``--verify``, because ``--verify`` exits with 0 on a file that does not
+parse. CI runs both lint targets, so unformatted RTL fails CI. A scratch copy
+of the tree with one line of ``snz_link_rx.sv`` indented by three extra
+spaces failed ``make lint`` with the diff of that line.
+
+Verible leaves a block between ``// verilog_format: off`` and
+``// verilog_format: on`` as written. The RTL holds 34 such regions, each
+with its reason on the ``off`` line. They are listed below.
+
+====================================================  =======  =============================================
+Reason on the ``off`` line                            Regions  Blocks
+====================================================  =======  =============================================
+Verible does not align localparam values              18       Aligned localparam blocks in 17 files, two
+                                                               of them in ``snz_link_pkg.sv``
+Verible splits the calls in long assertions apart     16       The concurrent assertions of 16 modules,
+                                                               where a long property holding ``$past`` or
+                                                               another call would be broken into one line
+                                                               per argument
+====================================================  =======  =============================================
+
+Localparam values have no Verible alignment setting, so outside a region
+they are written with one space before ``=``. The generated CRC-32 table
+(``snz_crc32_table_pkg.sv``) needs no region, because
+``scripts/gen_crc32_table.py`` writes it in the formatted layout. A few
+assertions outside the regions (in ``snz_packer_credit.sv`` and
+``snz_cxs_egress.sv``) were already in Verible's layout, with a call argument
+on lines of its own, and were left so. The format of a line can
+differ between Verible versions. The RTL was formatted with a Verible
+build that reports version ``head`` and a commit timestamp of 2026-06-09.
+
+The formatting changed whitespace only. With the whitespace outside string
+literals and the format markers removed, every RTL file is identical to its
+form before formatting.
+
+12.6.2 Run time
 ---------------
 
 CI must take about half an hour on eight cores and finish well inside its

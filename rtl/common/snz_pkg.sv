@@ -8,6 +8,7 @@ package snz_pkg;
   // ---------------------------------------------------------------------------
   // Flit geometry
   // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned FLIT_BYTES     = 256;
   localparam int unsigned FLIT_W         = 2048;
   localparam int unsigned SLOT_BYTES     = 16;
@@ -44,6 +45,7 @@ package snz_pkg;
   localparam int unsigned MAX_GROUP_SLOTS = 32;
   localparam int unsigned SEQ_WINDOW      = 128;
   localparam int unsigned MAX_SKEW_CLOCKS = 8;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Build parameters
@@ -149,9 +151,8 @@ package snz_pkg;
   // ---------------------------------------------------------------------------
   // Flit assembly
   // ---------------------------------------------------------------------------
-  function automatic logic [FLIT_W-1:0] flit_build(flit_hdr_t hdr,
-                                                    logic [PAYLOAD_SLOTS-1:0][SLOT_W-1:0] slots,
-                                                    logic [CRC_W-1:0] crc);
+  function automatic logic [FLIT_W-1:0] flit_build(
+      flit_hdr_t hdr, logic [PAYLOAD_SLOTS-1:0][SLOT_W-1:0] slots, logic [CRC_W-1:0] crc);
     logic [FLIT_W-1:0] flit;
     flit                             = '0;
     flit[HDR_LOW_W-1:0]              = hdr[HDR_LOW_W-1:0];

@@ -55,9 +55,11 @@ module snz_link_regs
   output logic                          o_irq
 );
 
+  // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned DATA_LANES  = PHYS_LANES - SPARE_LANES;
   localparam int unsigned MAX_LANES   = 32 * MAP_WORDS;
   localparam int unsigned DROP_W      = $bits(i_ing_event[0].dropped_pkts);
+  // verilog_format: on
 
   // Interrupt sources that the build has
   localparam logic [31:0] IRQ_MASK = 32'h0000_007F |
@@ -88,8 +90,7 @@ module snz_link_regs
 
   // A clear keeps the increment of its own clock
   function automatic logic [LINK_COUNT_W-1:0] link_count_next(logic [LINK_COUNT_W-1:0] count,
-                                                              logic inc,
-                                                              logic clear);
+                                                              logic inc, logic clear);
     logic [LINK_COUNT_W-1:0] result;
     if (clear) begin
       result = LINK_COUNT_W'(inc);
@@ -102,8 +103,7 @@ module snz_link_regs
   endfunction
 
   function automatic logic [PORT_COUNT_W-1:0] port_count_next(logic [PORT_COUNT_W-1:0] count,
-                                                              logic [DROP_W-1:0] inc,
-                                                              logic clear);
+                                                              logic [DROP_W-1:0] inc, logic clear);
     logic [PORT_COUNT_W:0] sum;
     logic [PORT_COUNT_W-1:0] result;
     sum = {1'b0, count} + (PORT_COUNT_W + 1)'(inc);
@@ -292,11 +292,12 @@ module snz_link_regs
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < ING_COUNTS; c++) begin
-          ing_count_r[p][c] <= port_count_next(ing_count_r[p][c], ing_event_r[p][c], ing_clear[p][c]);
+          ing_count_r[p][c] <=
+              port_count_next(ing_count_r[p][c], ing_event_r[p][c], ing_clear[p][c]);
         end
         for (int c = 0; c < EGR_COUNTS; c++) begin
-          egr_count_r[p][c] <= port_count_next(egr_count_r[p][c], DROP_W'(egr_event_r[p][c]),
-                                               egr_clear[p][c]);
+          egr_count_r[p][c] <=
+              port_count_next(egr_count_r[p][c], DROP_W'(egr_event_r[p][c]), egr_clear[p][c]);
         end
       end
     end
@@ -556,6 +557,7 @@ module snz_link_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_regs_retrain_pulse_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retrain_req_r |=> !retrain_req_r);
 
@@ -621,6 +623,7 @@ module snz_link_regs
 
       snz_regs_egr_monotonic_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !egr_clear[p][c] |=> (egr_count_r[p][c] >= $past(egr_count_r[p][c])));
+      // verilog_format: on
     end
   end
 `endif
