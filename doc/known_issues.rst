@@ -138,9 +138,11 @@ The known weaknesses are listed below.
      - The go-back-N model carries data in one direction, with a two-stage
        pipeline and no slot maps or freed counts.
    * - Model limits, selective replay model
-     - The selective replay model carries data in one direction at a window of
-       4 and sequence numbers modulo 8, without clock-level timing, the
-       no-progress count or link down (section 8.5.4).
+     - The selective replay model carries six data flits in one direction at
+       a window of 4 and sequence numbers modulo 8, with a NAK send queue of
+       one run and a replay queue of two, without clock-level timing, the
+       no-progress count or link down. It queues a NAK timer run in the step
+       in which the timer fires (section 8.5.5).
    * - Top-level seeds
      - Most top-level tests run one seed.
    * - Large-build run lengths

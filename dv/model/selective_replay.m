@@ -9,8 +9,9 @@ const
   FIRST_ID    : 3;
   NUM_PACKETS : 6;
   QUEUE_DEPTH : 2;
+  NAK_DEPTH   : 1;
   FWD_DEPTH   : 2;
-  REV_DEPTH   : 2;
+  REV_DEPTH   : 1;
 
 type
   id_t         : FIRST_ID..FIRST_ID+NUM_PACKETS;
@@ -20,6 +21,8 @@ type
   run_len_t    : 1..RETRY_DEPTH;
   queue_slot_t : 0..QUEUE_DEPTH-1;
   queue_cnt_t  : 0..QUEUE_DEPTH;
+  nak_slot_t   : 0..NAK_DEPTH-1;
+  nak_cnt_t    : 0..NAK_DEPTH;
   fwd_slot_t   : 0..FWD_DEPTH-1;
   fwd_cnt_t    : 0..FWD_DEPTH;
   rev_slot_t   : 0..REV_DEPTH-1;
@@ -48,6 +51,7 @@ type
 
 var
   retrain_on     : boolean;
+  retraining     : boolean;
 
   -- Transmitter
   tx_next        : id_t;
@@ -59,9 +63,10 @@ var
   -- Receiver
   rx_expected    : id_t;
   rx_next_seen   : id_t;
-  rx_requested   : id_t;
   rx_held        : array [row_t] of boolean;
   rx_buffer      : array [row_t] of id_t;
+  rx_nak         : array [nak_slot_t] of run_t;
+  rx_nak_count   : nak_cnt_t;
 
   -- Channels
   fwd            : array [fwd_slot_t] of flit_t;
@@ -205,50 +210,92 @@ begin
   return false;
 end;
 
+-- Keep the numbers of a received run that are sent and unacknowledged
+procedure take_run(run : run_t);
+var
+  ahead  : seq_t;
+  behind : seq_t;
+  sent   : seq_t;
+  first  : seq_t;
+  count  : offset_t;
+begin
+  ahead  := seq_diff(run.first, seq(tx_oldest));
+  behind := seq_diff(seq(tx_oldest), run.first);
+  sent   := outstanding();
+  if ahead < sent then
+    first := run.first;
+    count := (run.count < sent - ahead) ? run.count : sent - ahead;
+  elsif behind < run.count then
+    first := seq(tx_oldest);
+    count := (run.count - behind < sent) ? run.count - behind : sent;
+  else
+    first := 0;
+    count := 0;
+  endif;
+
+  cover count > 0 & first != run.first "stale run clipped at the transmitter";
+  cover count = 0 & sent > 0 "stale run wholly acknowledged on arrival";
+  if count > 0 then
+    assert seq_diff(first, seq(tx_oldest)) + count <= sent
+      "NAK run outside the retry window";
+    if tx_queue_count = QUEUE_DEPTH then
+      cover true "NAK dropped at a full replay queue";
+    else
+      cover tx_queue_count > 0 "second NAK run queued";
+      tx_queue[tx_queue_count].first := first;
+      tx_queue[tx_queue_count].count := count;
+      tx_queue_count := tx_queue_count + 1;
+    endif;
+  endif;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Receiver helpers
 -- -----------------------------------------------------------------------------
-procedure advance_expected();
+-- A run is requested only for numbers that are missing when it is queued
+procedure queue_nak(start : offset_t; count : offset_t; timer : boolean);
 begin
-  rx_expected := rx_expected + 1;
-  if rx_requested < rx_expected then rx_requested := rx_expected; endif;
+  for k : offset_t do
+    if k >= start & k < start + count then
+      assert missing(k) "NAK run requests a number that is not missing";
+    endif;
+  endfor;
+  cover seq(rx_expected) + start + count > SEQ_MOD "NAK run across the sequence wrap";
+
+  if rx_nak_count = NAK_DEPTH then
+    cover !timer "found run dropped at a full NAK send queue";
+    cover timer "timer run dropped at a full NAK send queue";
+  else
+    rx_nak[rx_nak_count].first := (seq(rx_expected) + start) % SEQ_MOD;
+    rx_nak[rx_nak_count].count := count;
+    rx_nak_count := rx_nak_count + 1;
+  endif;
 end;
 
 -- Every good flit shows the sender's next number. Anything that is not ahead
 -- of the highest number seen so far, or not inside the window, shows nothing.
-procedure note_next(next_id : id_t);
+-- The numbers newly shown, less a data flit's own, form one found run.
+procedure note_next(next_id : id_t; own : boolean);
 var
   ahead : seq_t;
+  start : offset_t;
+  count : offset_t;
 begin
   ahead := rx_offset(next_id);
   if ahead <= RETRY_DEPTH & ahead > rx_offset(rx_next_seen) then
     assert rx_expected + ahead = next_id "next number misread across the wrap";
     cover ahead = RETRY_DEPTH "idle flit a whole window ahead";
+    start := rx_offset(rx_next_seen);
+    count := ahead - start - (own ? 1 : 0);
     rx_next_seen := rx_expected + ahead;
-  endif;
-end;
 
--- -----------------------------------------------------------------------------
--- Retrain
--- -----------------------------------------------------------------------------
--- Wires lose their flits. The receiver keeps e, its held flits and the
--- missing set, and takes every known run as requested because the
--- transmitter replays every unacknowledged flit.
-procedure retrain();
-begin
-  fwd_count := 0;
-  undefine fwd;
-  rev_count := 0;
-  undefine rev;
-
-  rx_requested := rx_next_seen;
-
-  tx_queue_count := 0;
-  undefine tx_queue;
-  if tx_oldest != tx_next then
-    tx_queue[0].first := seq(tx_oldest);
-    tx_queue[0].count := outstanding();
-    tx_queue_count    := 1;
+    if count > 0 then
+      if retraining then
+        cover true "run found during a retrain";
+      else
+        queue_nak(start, count, false);
+      endif;
+    endif;
   endif;
 end;
 
@@ -258,6 +305,7 @@ end;
 ruleset retrain_enabled : boolean do
   startstate "reset"
     retrain_on     := retrain_enabled;
+    retraining     := false;
     tx_next        := FIRST_ID;
     tx_oldest      := FIRST_ID;
     undefine tx_retry;
@@ -265,9 +313,10 @@ ruleset retrain_enabled : boolean do
     tx_queue_count := 0;
     rx_expected    := FIRST_ID;
     rx_next_seen   := FIRST_ID;
-    rx_requested   := FIRST_ID;
     for r : row_t do rx_held[r] := false; endfor;
     undefine rx_buffer;
+    undefine rx_nak;
+    rx_nak_count   := 0;
     undefine fwd;
     fwd_count      := 0;
     undefine rev;
@@ -284,7 +333,7 @@ endruleset;
 -- sent twice and the receiver drops the second copy.
 ruleset offer : boolean; timer_expired : boolean do
   rule "transmit tick"
-    fwd_count < FWD_DEPTH & (!timer_expired | tx_oldest != tx_next)
+    !retraining & fwd_count < FWD_DEPTH & (!timer_expired | tx_oldest != tx_next)
   ==>
     var built : flit_t;
   begin
@@ -341,13 +390,13 @@ ruleset good : boolean do
 
     if good then
       if f.kind = IDLE then
-        note_next(f.id);
+        note_next(f.id, false);
       else
         -- A data flit below the highest number seen is a replay, because
         -- the wire keeps order.
         offset := rx_offset(f.id);
         replay := offset < RETRY_DEPTH & offset < rx_offset(rx_next_seen);
-        note_next(f.id + 1);
+        note_next(f.id + 1, true);
 
         if offset = 0 then
           if rx_held[rx_row(0)] then
@@ -356,7 +405,7 @@ ruleset good : boolean do
           else
             assert f.id = rx_expected "data flit delivered out of order or twice";
             cover seq(f.id) = 0 & f.id > 0 "delivery across the sequence wrap";
-            advance_expected();
+            rx_expected := rx_expected + 1;
           endif;
         elsif offset < RETRY_DEPTH then
           assert f.id > rx_expected & f.id < rx_expected + RETRY_DEPTH
@@ -389,55 +438,42 @@ rule "deliver held flit"
     "held flit delivered out of order or twice";
   rx_held[rx_row(0)] := false;
   undefine rx_buffer[rx_row(0)];
-  advance_expected();
+  rx_expected := rx_expected + 1;
 endrule;
 
--- Every reverse flit carries the acknowledge and at most one NAK run, which
--- is the lowest run not yet requested. The NAK timer starts when the run at e
--- is first requested and restarts when e advances or the timer expires. Its
--- run at e takes the next header, ahead of new runs.
-ruleset timer_expired : boolean do
-  rule "reverse tick"
-    rev_count < REV_DEPTH &
-    (!timer_expired | (missing(0) & rx_requested != rx_expected))
-  ==>
-    var start : offset_t;
-    var found : boolean;
-    var back  : back_t;
-  begin
-    found := false;
-    if timer_expired then
-      cover true "NAK timer repeats the run at e";
-      start := 0;
-      found := true;
-    else
-      for k : offset_t do
-        if !found & k >= rx_offset(rx_requested) & missing(k) then
-          start := k;
-          found := true;
-        endif;
-      endfor;
-    endif;
+-- The NAK timer runs while e is missing. Its run is formed and queued in the
+-- step in which it fires.
+rule "NAK timer fires"
+  !retraining & missing(0)
+==>
+  cover held_count() > 0 "NAK timer run stops before a held number";
+  cover missing_runs() >= 2 "two missing runs in the window";
+  queue_nak(0, run_length(0), true);
+endrule;
 
-    back.ack_next := rx_expected;
-    back.nak      := found;
-    if found then
-      cover missing_runs() >= 2 "two missing runs in the window";
-      cover seq(rx_expected) + start + run_length(start) > SEQ_MOD
-        "NAK run across the sequence wrap";
-      back.run.first := (seq(rx_expected) + start) % SEQ_MOD;
-      back.run.count := run_length(start);
-      if rx_offset(rx_requested) < start + run_length(start) then
-        rx_requested := rx_expected + start + run_length(start);
-      endif;
-    else
-      undefine back.run;
-    endif;
+-- Every reverse flit carries the acknowledge and the run at the head of the
+-- NAK send queue, if any.
+rule "reverse tick"
+  !retraining & rev_count < REV_DEPTH
+==>
+  var back : back_t;
+begin
+  back.ack_next := rx_expected;
+  back.nak      := rx_nak_count > 0;
+  if back.nak then
+    back.run := rx_nak[0];
+    for i : nak_slot_t do
+      if i > 0 & i < rx_nak_count then rx_nak[i-1] := rx_nak[i]; endif;
+    endfor;
+    rx_nak_count := rx_nak_count - 1;
+    undefine rx_nak[rx_nak_count];
+  else
+    undefine back.run;
+  endif;
 
-    rev[rev_count] := back;
-    rev_count := rev_count + 1;
-  endrule;
-endruleset;
+  rev[rev_count] := back;
+  rev_count := rev_count + 1;
+endrule;
 
 -- -----------------------------------------------------------------------------
 -- Acknowledge and NAK at the transmitter
@@ -464,17 +500,11 @@ ruleset good : boolean do
       assert b.ack_next <= rx_expected "acknowledge ahead of delivery";
       free_acknowledged(advance);
 
-      -- The run starts at or after the acknowledge in its own header, so it
-      -- holds no acknowledged number on arrival.
       if b.nak then
-        assert seq_diff(b.run.first, seq(tx_oldest)) + b.run.count <= outstanding()
-          "NAK run outside the retry window";
-        if tx_queue_count = QUEUE_DEPTH then
-          cover true "NAK dropped at a full replay queue";
+        if retraining then
+          cover true "NAK run ignored during a retrain";
         else
-          cover tx_queue_count > 0 "second NAK run queued";
-          tx_queue[tx_queue_count] := b.run;
-          tx_queue_count := tx_queue_count + 1;
+          take_run(b.run);
         endif;
       endif;
     endif;
@@ -484,11 +514,34 @@ endruleset;
 -- -----------------------------------------------------------------------------
 -- Retrain
 -- -----------------------------------------------------------------------------
-rule "retrain requested"
-  retrain_on
+-- Flits already on the wires may still arrive while the retrain lasts. The
+-- receiver keeps e, h and its held flits, and both queues are emptied.
+rule "retrain starts"
+  retrain_on & !retraining
 ==>
   cover held_count() > 0 "retrain during a backlog";
-  retrain();
+  retraining := true;
+  rx_nak_count := 0;
+  undefine rx_nak;
+  tx_queue_count := 0;
+  undefine tx_queue;
+endrule;
+
+-- Whatever is left on the wires is lost. The transmitter then replays every
+-- unacknowledged flit as one run.
+rule "retrain ends"
+  retraining
+==>
+  retraining := false;
+  fwd_count := 0;
+  undefine fwd;
+  rev_count := 0;
+  undefine rev;
+  if tx_oldest != tx_next then
+    tx_queue[0].first := seq(tx_oldest);
+    tx_queue[0].count := outstanding();
+    tx_queue_count    := 1;
+  endif;
 endrule;
 
 -- -----------------------------------------------------------------------------
@@ -497,8 +550,8 @@ endrule;
 invariant "acknowledge behind delivery"
   tx_oldest <= rx_expected;
 
-invariant "requests between e and the highest number seen"
-  rx_expected <= rx_requested & rx_requested <= rx_next_seen;
+invariant "highest number seen between e and the window end"
+  rx_expected <= rx_next_seen & rx_next_seen <= rx_expected + RETRY_DEPTH;
 
 invariant "highest number seen was sent"
   rx_next_seen <= tx_next;
@@ -510,7 +563,7 @@ invariant "held flits inside the receive window"
   forall r : row_t do
     !rx_held[r] |
     (!isundefined(rx_buffer[r]) &
-     rx_buffer[r] >= rx_expected & rx_buffer[r] < rx_expected + RETRY_DEPTH &
+     rx_buffer[r] >= rx_expected & rx_buffer[r] < rx_next_seen &
      rx_buffer[r] % RETRY_DEPTH = r)
   endforall;
 
