@@ -29,7 +29,7 @@ some state that satisfies it can still be reached. A cover point that is never
 hit counts as an error, so a model passes only if every race that it lists has
 been reached.
 
-``dv/model/check_faults.py`` plants twenty-three known faults, one at a time, in
+``dv/model/check_faults.py`` plants twenty-seven known faults, one at a time, in
 copies of the models and requires each to be caught by the named check. It
 shows that the checks can fail.
 
@@ -402,8 +402,8 @@ States          Rules fired    Time         User time   Memory      Result
 8,278,012       51,355,672     103-136 s    158-167 s   391 MiB     pass
 ==============  =============  ===========  ==========  ==========  ==========
 
-A later run by ``make model`` on 4 threads, on a machine shared with other
-jobs, reached the same counts in 83 s.
+Two later runs by ``make model`` on 4 threads, on a machine shared with other
+jobs, reached the same counts in 83 s and 111 s.
 
 8.5 Selective Replay Model
 ==========================
@@ -413,49 +413,54 @@ jobs, reached the same counts in 83 s.
 
 The model holds data traffic in one direction in FEC mode. The transmitter is
 ``snz_link_tx`` and the receiver is ``snz_link_rx`` of the far side, both with
-selective replay. The reverse direction carries the far acknowledge and at most
-one NAK run in every flit, and carries no data of its own. The sizes are given
-in the table.
+the selective replay of section 13.6. The reverse direction carries the far
+acknowledge in every flit, and the run at the head of the receiver's NAK send
+queue when there is one. It carries no data of its own. The sizes of the model
+and of the RTL are given in the table.
 
-===================  =======  ==============================================================
-Constant             Value    Meaning
-===================  =======  ==============================================================
-SEQ_MOD              8        3-bit sequence numbers (512 in the RTL)
-RETRY_DEPTH          4        window, retry buffer rows and receive buffer rows (256 or 64)
-FIRST_ID             3        number of the first data flit
-NUM_PACKETS          6        data flits sent (3 to 8), so the sequence wraps once
-QUEUE_DEPTH          2        runs in the replay queue
-FWD_DEPTH            2        flits on the forward wire
-REV_DEPTH            2        flits on the reverse wire
-===================  =======  ==============================================================
+===================  =======  ==============  ==================================================
+Constant             Model    RTL             Meaning
+===================  =======  ==============  ==================================================
+SEQ_MOD              8        512             sequence numbers
+RETRY_DEPTH          4        256 or 64       window, retry buffer rows and receive buffer rows
+FIRST_ID             3        0               number of the first data flit
+NUM_PACKETS          6        no limit        data flits sent (3 to 8)
+QUEUE_DEPTH          2        16              runs in the replay queue
+NAK_DEPTH            1        4               runs in the NAK send queue
+FWD_DEPTH            2        not a size      flits on the forward wire
+REV_DEPTH            1        not a size      flits on the reverse wire
+===================  =======  ==============  ==================================================
 
 RETRY_DEPTH 4 is the smallest window in which runs collide. It can hold two
 missing runs with a held flit between them, one of them two flits long (for
-example 3 missing, 4 held, 5 and 6 missing), so a run can wait behind another
-at both ends of the link. A window of 2 holds one run only, and a window of 3
-holds two runs only when both are single flits. With SEQ_MOD equal to twice
-RETRY_DEPTH the model has the ratio of the large build, in which a duplicate a
-whole window behind and an idle flit a whole window ahead lie closest together.
-The small build's ratio of 8 leaves more room.
+example 3 missing, 4 held, 5 and 6 missing). A window of 2 holds one run only,
+and a window of 3 holds two runs only when both are single flits. With SEQ_MOD
+equal to twice RETRY_DEPTH the model has the ratio of the large build, in which
+a duplicate a whole window behind and an idle flit a whole window ahead lie
+closest together. The small build's ratio of 8 leaves more room.
 
 Numbering starts at 3 instead of 0. The protocol uses numbers only modulo
 SEQ_MOD, so the first number only places the wrap. Six data flits then fill
 the window, slide it by more than a window and cross from 7 to 0 with the
-window full. A first version of the model that numbered from 0, sent nine
-flits and kept the NAK timer expiry as a state bit reached 16,443,734 states in
-257 s, too close to the limit of 300 s.
+window full.
 
-The transmitter holds the next number, the oldest unacknowledged number, the
-retry buffer rows and the replay queue. On each flit cycle it sends the timer
-replay of the oldest unacknowledged flit if the replay timer expires, else the
-next number of the run at the head of the replay queue, else a new data flit if
-one is offered and the window has room, else an idle flit that carries the next
-number. Replays are read from the retry buffer. A freed row is undefined in the
-model, so a replay that reads one is an error.
+The NAK send queue holds one run, the smallest queue that can be full. A run
+found or formed by the NAK timer while another waits is then dropped, as
+section 13.6.3 gives for a full queue. The RTL's four runs are a size chosen
+for throughput, and the rule is the same at any depth. With one place the
+model never has two runs waiting in the receiver, although a queued run and a
+run on the reverse wire can be in flight together. The replay queue holds two
+runs, the smallest queue in which a run waits behind another and a third is
+dropped. The reverse wire holds one flit. The first version of the model had
+two, and with the NAK send queue added that size did not finish within the
+limit of 300 s (section 8.5.6).
 
-The receiver holds the expected number ``e``, the highest next number ``h``
-shown by the sender, the request pointer ``p``, and the held bitmap and the
-receive replay buffer, both indexed by sequence modulo RETRY_DEPTH. The
+The transmitter holds the next number ``n``, the oldest unacknowledged number
+``u``, the retry buffer rows and the replay queue. Replays are read from the
+retry buffer. A freed row is undefined in the model, so a replay that reads
+one is an error. The receiver holds the expected number ``e``, the highest
+next number ``h`` shown by the sender, the held bitmap and the receive replay
+buffer, both indexed by number modulo RETRY_DEPTH, and the NAK send queue. The
 delivery of a held flit is a step of its own, so arrivals, acknowledges and
 replays fall between the deliveries of a backlog in every order.
 
@@ -469,75 +474,88 @@ Acknowledge and NAK run     in-order channel of REV_DEPTH headers               
 ==========================  =====================================================  =======================
 
 Either wire can lose any flit. A corrupted flit is counted as bad and does
-nothing else, so it acts as a lost flit and the model has lost flits only. A
-lost reverse flit loses its acknowledge and its NAK run. Losses are not
-bounded, because the state space stays finite without a bound.
+nothing else (section 13.5), so it acts as a lost flit and the model has lost
+flits only. A lost reverse flit loses its acknowledge and its NAK run. Losses
+are not bounded, because the state space stays finite without a bound.
 
-Timers hold no state. Each can expire whenever its condition holds, as the
-eager timers of section 8.4.1 can. The replay timer can expire whenever flits
-are outstanding, and its replay takes the flit cycle in which it expires. The
-NAK timer can expire whenever ``e`` is missing and ``p`` lies above ``e``, and
-its run takes the next reverse header. Retrain is either enabled, as a request
-at any time, or disabled, and both are explored in one run.
+Timers hold no state. The replay timer can expire whenever flits are
+outstanding and no retrain is in progress, and its replay takes the flit cycle
+in which it expires. The NAK timer can fire whenever ``e`` is missing and no
+retrain is in progress, whether or not the run at ``e`` was requested. A timer
+that can expire at any such moment covers every timeout value, so clearing a
+timer (on acknowledge progress and head replays for the replay timer, on an
+advance of ``e`` and on its own firing for the NAK timer) removes no behaviour
+and is not modelled.
 
-A retrain empties both wires. The receiver keeps ``e``, ``h``, its held flits
-and the missing numbers, and the transmitter keeps its numbers and the retry
-buffer and replaces its replay queue with one run of every unacknowledged
-flit.
+Retrain is either enabled, as a request at any time, or disabled, and both are
+explored in one run. A retrain lasts from its start step to its end step.
+Neither side sends a flit in between, and the flits already on the wires may
+still arrive or be lost. Whatever is left on the wires is lost at the end. One
+flag stands for the retrain of both dies.
 
 8.5.2 Rules
 -----------
 
-The rules below are those of the architecture for FEC mode, with the points
-that it left open decided as listed. Numbers are compared modulo 512 in the RTL
-and modulo SEQ_MOD in the model.
+The model follows the rules of section 13.6 listed below. Numbers are
+compared modulo 512 in the RTL and modulo SEQ_MOD in the model.
 
-1. For a good data flit with number ``s`` and d = (s - e) mod 512, a flit with
-   d = 0 is delivered, unless ``e`` is held. The arriving copy is then dropped
-   and the held copy is delivered next (section 8.7.5). A flit with d from 1
-   to RETRY_DEPTH - 1 is held unless it is already held, and is then dropped.
-   Any other data flit is a duplicate and is dropped.
-2. Every good flit shows the sender's next number ``N``, which is a data
-   flit's number + 1 or an idle flit's number. If (N - e) mod 512 is from 1 to
-   RETRY_DEPTH and above (h - e) mod 512, ``h`` becomes ``N``. A number from
-   ``e`` to ``h - 1`` that is not held is missing. The numbers that one flit
-   newly shows are consecutive and none of them is held, so one flit finds at
-   most one new run.
-3. Runs are formed when a header is sent, not when they are found. Numbers
-   from ``e`` to ``p - 1`` have been requested. Each reverse header carries
-   the run of the NAK timer if it has expired, else the lowest missing run at
-   or above ``p``, from its first missing number up to the next held number or
-   ``h``. ``p`` then moves past the run sent. Runs found faster than headers
-   leave wait without limit and go out lowest first, adjacent runs found one
-   after another go out as one run, and the receiver never drops a run.
-4. The NAK timer runs while ``e`` is missing and ``p`` lies above ``e``, so it
-   starts when the run at ``e`` is first requested. It restarts when ``e``
-   advances and when it expires. Its run starts at ``e``, ends at the next held
-   number or ``h``, and goes ahead of new runs.
-5. Every reverse header carries the acknowledge ``e - 1``, with or without a
-   NAK run.
-6. The transmitter applies the acknowledge of a header before its NAK run. A
-   run starts at or after the acknowledge in its own header, so it holds no
-   acknowledged number when it arrives, and it holds no number not yet sent,
-   because ``h`` never passes the transmitter's next number. Both are checked.
-   An RTL transmitter ignores such numbers.
-7. The replay queue holds runs in arrival order and does not merge them. A run
-   that arrives at a full queue is dropped and counted, and the NAK timer
-   requests it again once ``e`` reaches it. The model's queue holds two runs,
-   the smallest queue in which a run waits behind another and a third is
-   dropped. No check depends on the depth (a variant with one run passes,
-   section 8.5.5), so the RTL depth is a matter of throughput.
-8. Numbers of a queued run that have been acknowledged by the time the run
-   reaches them are skipped without a flit cycle, and a run left with no
-   numbers leaves the queue. Their rows are free and the receiver has
-   delivered them.
-9. The timer replay goes ahead of the replay queue and leaves it unchanged. A
-   flit in a queued run can therefore be sent twice, and the receiver drops the
-   second copy.
-10. After a retrain the receiver takes every known run as requested
-    (``p`` = ``h``) and drops an expired NAK timer run, because the transmitter
-    replays every unacknowledged flit in order as one run that replaces its
-    replay queue. The receiver drops the replayed flits that it holds.
+1. Every good flit shows the sender's next number ``N``, a data flit's number
+   + 1 or an idle flit's number. When ``N`` lies 1 to RETRY_DEPTH above ``e``
+   and above ``h``, the numbers from the old ``h`` to ``N - 1``, less a data
+   flit's own number, form one found run and ``h`` becomes ``N`` (section
+   13.6.2, step 2).
+2. A found run is placed in the NAK send queue at once, in arrival order. A run
+   that finds the queue full is dropped, and a run found during a retrain is
+   not queued (section 13.6.3).
+3. A data flit whose number is held is a duplicate, at ``d = 0`` as well, and
+   at ``d = 0`` the held copy is delivered. Otherwise a flit at ``d = 0`` is delivered, a
+   flit at ``d`` = 1 to RETRY_DEPTH - 1 is held, and any other data flit is a
+   duplicate. Every delivery removes its number from the held set (section
+   13.6.2, step 3).
+4. Every reverse flit carries the acknowledge ``e - 1`` and takes the run at
+   the head of the NAK send queue, if there is one (sections 13.6.2 and
+   13.6.3).
+5. The NAK timer run starts at ``e`` and stops before the first held number
+   after ``e``, or ends at ``h - 1``. It is queued in the step in which the
+   timer fires and is dropped at a full queue (section 13.6.3).
+6. The transmitter applies the acknowledge of a flit before its run. Of the
+   run it keeps the numbers that are sent and unacknowledged, by the formula
+   of section 13.6.4, and queues nothing when none are left. The replay queue
+   keeps arrival order, and a run that finds it full is dropped.
+7. Each flit cycle sends the timer replay of the oldest unacknowledged flit,
+   else the next number of the head run, else a new data flit if one is
+   offered and the window has room, else an idle flit. Numbers of the head run
+   that are acknowledged by then are skipped without a flit cycle, and a run
+   left with no numbers leaves the queue. The timer replay leaves the queue
+   unchanged, so it can fall between two flits of a run (section 13.6.4).
+8. At the start of a retrain the receiver keeps ``e``, ``h`` and its held
+   flits and empties its NAK send queue, and the transmitter empties its
+   replay queue. While the retrain lasts neither timer runs, the transmitter
+   ignores arriving NAK runs and takes their acknowledges, and the receiver
+   goes on delivering held flits. At the end the transmitter queues one run of
+   every unacknowledged flit, ``u`` to ``n - 1``, if any flit is outstanding
+   (sections 13.6.3 and 13.6.6).
+
+The model departs from section 13.6 in the points below.
+
+* The NAK timer run is queued in the step in which the timer fires. The RTL
+  may queue it up to 4 clocks later, from the state at the start of the firing
+  clock, and drops it if ``e`` advances meanwhile. A replay can be held in
+  those clocks, so an RTL timer run can request a number that is held by the
+  time it is queued. The replay of that number is then dropped as a
+  duplicate. The model's check
+  that a run requests only missing numbers holds because its queueing is
+  immediate.
+* A timer run and a found run of the same clock are two steps in the model.
+  The free order of steps contains the order of section 13.6.3, timer run
+  first.
+* The held copy at ``e`` is delivered by the next delivery step, not in the
+  flit cycle of the arriving copy.
+* The idle flit that section 13.6.4 sends when a replay becomes due carries
+  ``n``, as an idle flit sent in the step before does, so the free order of
+  steps contains it.
+* The upper limit of the clipping never acts, because ``h`` never passes
+  ``n`` and link down is not modelled.
 
 8.5.3 Properties
 ----------------
@@ -553,16 +571,17 @@ flit held outside the receive window              assertion  a flit is held only
 held entry holds another flit                     assertion  a flit dropped as already held has the held flit's number
 flit classified as duplicate is not a duplicate   assertion  its true number is up to RETRY_DEPTH behind ``e``
 next number misread across the wrap               assertion  the modulo next number gives the true number
+NAK run requests a number that is not missing     assertion  every number of a queued found or timer run is missing
 replay of a number outside the retry window       assertion  every replay reads the row of a sent, unacknowledged flit
 acknowledge ahead of the transmitted sequence     assertion  on every acknowledge taken
 acknowledge misread across the wrap               assertion  the modulo advance gives the true number
 acknowledge ahead of delivery                     assertion  on every acknowledge taken
-NAK run outside the retry window                  assertion  every NAK run lies from oldest unacknowledged to next - 1
-acknowledge behind delivery                       invariant  oldest unacknowledged <= ``e``
-requests between e and the highest number seen    invariant  ``e`` <= ``p`` <= ``h``
-highest number seen was sent                      invariant  ``h`` <= next
+NAK run outside the retry window                  assertion  every clipped run lies from ``u`` to ``n - 1``
+acknowledge behind delivery                       invariant  ``u`` <= ``e``
+highest number seen between e and the window end  invariant  ``e`` <= ``h`` <= ``e + RETRY_DEPTH``
+highest number seen was sent                      invariant  ``h`` <= ``n``
 retry window                                      invariant  at most RETRY_DEPTH flits outstanding
-held flits inside the receive window              invariant  every held row holds its own flit from ``e`` to ``e + RETRY_DEPTH - 1``
+held flits inside the receive window              invariant  every held row holds its own flit from ``e`` to ``h - 1``
 every packet delivered and acknowledged           liveness   all delivered and all acknowledged
 ================================================  =========  ======================================================================
 
@@ -577,89 +596,120 @@ stop.
 
 The model hits each cover point in the table.
 
-================================================  ===================================================
+================================================  =======================================================
 Cover point                                       Case
-================================================  ===================================================
+================================================  =======================================================
 two missing runs in the window                    two runs pending at the receiver
+found run dropped at a full NAK send queue        section 13.6.3
+timer run dropped at a full NAK send queue        section 13.6.7
+NAK timer run stops before a held number          section 13.6.3
+NAK run across the sequence wrap                  section 13.6.7
+stale run clipped at the transmitter              section 13.6.4, a run that holds acknowledged numbers
+stale run wholly acknowledged on arrival          section 13.6.7, a run with no numbers left
 second NAK run queued                             two runs pending at the transmitter
-NAK dropped at a full replay queue                rule 7
-timer replay of a flit in a queued NAK run        a NAK run and a timer replay of the same flit
-replay written while held flits drain             a replay arriving during a backlog drain
-flit at e while its held copy waits               rule 1, section 8.7.5
-held flit received again                          rule 1, the replay after a retrain
-retrain during a backlog                          rule 10
-NAK run across the sequence wrap                  sequence wrap
+NAK dropped at a full replay queue                section 13.6.4
+timer replay of a flit in a queued NAK run        section 13.6.7
+queued run partly acknowledged before its replay  section 13.6.4
+queued run wholly acknowledged before its replay  section 13.6.7
+replay written while held flits drain             section 13.6.7
+flit at e while its held copy waits               section 13.6.2, section 8.5.4
+held flit received again                          section 13.6.7
+retrain during a backlog                          section 13.6.7
+run found during a retrain                        section 13.6.3
+NAK run ignored during a retrain                  section 13.6.6
 delivery across the sequence wrap                 sequence wrap
-duplicate a whole window behind                   a timer replay a whole window behind ``e``
-idle flit a whole window ahead                    rule 2
-NAK timer repeats the run at e                    rule 4
-queued run partly acknowledged before its replay  rule 8
-queued run wholly acknowledged before its replay  rule 8
-================================================  ===================================================
+duplicate a whole window behind                   section 13.6.7, a timer replay a whole window behind ``e``
+idle flit a whole window ahead                    section 13.3.2, a run of RETRY_DEPTH numbers
+================================================  =======================================================
 
-8.5.4 What the Model Leaves Out
+8.5.4 Finding That Became a Rule
+--------------------------------
+
+The first version of the model was written before section 13 was final. A
+variant of it that followed the architecture, which delivers every good data
+flit at ``e``, failed the invariant on held flits, because the held copy of
+``e`` stayed in its row after the arriving copy was delivered (section 8.7.5).
+The first version took the fix as a rule of its own, and section 13.6.2 now
+specifies it. The planted fault ``arrival_at_held_e_delivered`` puts the
+architecture's rule back into the present model, which fails the same
+invariant after 5,446 states with the same sequence of events.
+
+The present model found no counterexample to section 13.6.
+
+8.5.5 What the Model Leaves Out
 -------------------------------
 
-The model leaves out the points below.
+The model leaves out the points below, besides those of section 8.5.2.
 
 * Data in the reverse direction, slot maps, remote credits and freed counts,
   as in section 8.4.4.
 * The FEC code. A corrected flit is a good flit, and an uncorrectable or
   CRC-bad flit acts as a lost flit.
-* The no-progress count, the bad-flit run and the lane correction rule, which
-  start a retrain. Retrain is a request at any time.
+* Head replays, the no-progress count (section 13.6.5), the bad-flit run and
+  the lane correction rule, which start a retrain. Retrain is a request at any
+  time.
 * Link down, reset and the counters.
 * Timer values and the round trip. Timers expire at free moments.
 * Clock-level timing. Flit cycles of the two sides are steps in any order, so
   the model does not show that the receiver delivers one flit per flit cycle
-  or that a replay is read a clock ahead of its flit cycle. The idle flit that
-  this read may cost ahead of a replay is left out of the committed model. A
-  variant that allows it passes (section 8.5.5) but takes about twice as long,
-  so it is left out to keep the run well inside the limit.
+  or that a replay is read a clock ahead of its flit cycle.
+* The two dies' own retrain spans. The model has one flag, so a reverse flit
+  sent by a die that has left the retrain never reaches a transmitter that is
+  still in it.
 * The two-port RAM of the receive replay buffer. The model shows that a
   replay is written while held flits drain, and the RAM wrapper must take the
   write and the read in one clock.
 * Fairness, as in section 8.4.4.
-* Larger sizes: the sequence ratio of 8 of the small build, longer runs, more
-  than two queued runs, more than six flits and deeper wires.
+* The RTL's sizes of section 8.5.1, which are a NAK send queue of four runs,
+  a replay queue of sixteen, a window of 256 or 64 with numbers modulo 512,
+  and any number of flits. Runs longer than four, deeper wires and the ratio
+  of 8 of the small build are not explored either.
 
-8.5.5 Results
+8.5.6 Results
 -------------
 
 The table gives the run of the committed model by ``make model`` on 4
 threads, on a machine shared with other jobs. Most of the time is spent in the
 liveness proof. The memory was measured in a separate run of the same
-verifier.
+verifier, which reached the same counts in 75 s.
 
 ==============  =============  ===========  ==========  ==========
 States          Rules fired    Time         Memory      Result
 ==============  =============  ===========  ==========  ==========
-5,521,197       35,009,284     92 s         239 MiB     pass
+3,611,750       23,025,584     80 s         196 MiB     pass
 ==============  =============  ===========  ==========  ==========
 
-The variants below were each run once with the change named, to test the
-decisions of section 8.5.2. They are not committed.
+The variants below were each run once with the change named, on 4 threads
+unless stated. They are not committed. The variant on 2 threads ran beside
+another verifier. The two variants that were stopped explored their whole
+state space without an error and hit every cover point, and the count given
+is the number of states left to the liveness proof. The last four variants
+have every cover point removed, so that only the assertions, invariants and
+liveness property decide them.
 
-============================================================  ==========  ========  ================================================
-Variant                                                       States      Time      Result
-============================================================  ==========  ========  ================================================
-data flit at e delivered even when e is held (architecture)   9,547       0 s       invariant "held flits inside the receive window"
-                                                                                    failed (section 8.7.5)
-NAK timer also before the run at e is first requested         5,521,197   78 s      pass
-replay queue of one run, its second-run cover point removed   1,922,499   23 s      pass
-NAK timer removed, its cover point removed                    493,651     6 s       pass
-replay timer removed, its cover point removed                 3,098,983   41 s      pass
-an idle flit may take the place of the next flit in any       10,066,223  146 s     pass
-flit cycle
-first version: from 0, nine flits, NAK timer as a state bit   16,443,734  257 s     pass
-============================================================  ==========  ========  ================================================
+==========================================================  ==============  ========  ===================================================
+Variant                                                     States          Time      Result
+==========================================================  ==============  ========  ===================================================
+NAK_DEPTH 2 and REV_DEPTH 2                                 over 46.4 M     300 s     no error in the search, liveness not decided, stopped
+NAK_DEPTH 1 and REV_DEPTH 2                                 over 15.7 M     300 s     no error in the search, liveness not decided, stopped
+NAK_DEPTH 1 and REV_DEPTH 2, five flits from 4 (2 threads)  10,721,810      289 s     pass
+NAK timer removed                                           270,054         4 s       pass
+replay timer removed                                        1,875,300       33 s      pass
+both timers removed                                         74,063          1 s       liveness "every packet delivered and acknowledged"
+                                                                                      violated
+no replay after a retrain                                   3,538,574       67 s      pass
+==========================================================  ==============  ========  ===================================================
+
+Each timer alone recovers every lost flit, and so does the pair without the
+replay after a retrain, so none of these changes is caught (section 8.6).
 
 8.6 Planted Faults
 ==================
 
 ``check_faults.py`` applies each fault in the table to a copy of its model and
 expects the named check to fail. The run by ``make model`` on 4 threads caught
-all twenty-three in about 227 s.
+all twenty-seven. That run of ``make model``, the three verifiers included,
+took 512 s.
 
 =============================  ==============  ===========================================================  =======================================================
 Fault                          Model           Change                                                        Caught by
@@ -687,13 +737,20 @@ drain_keeps_entry              selective       a delivered held flit stays in th
 acknowledged_not_skipped       selective       acknowledged numbers of a queued run are replayed            replay of a number outside the retry window
 duplicate_moves_next_seen      selective       a duplicate's next number can move h                         next number misread across the wrap
 ack_only_with_nak              selective       acknowledge taken only from headers with a NAK run           every packet delivered and acknowledged
+timer_run_takes_held           selective       the NAK timer run includes the first held number after it    NAK run requests a number that is not missing
+found_run_from_e               selective       a found run starts at ``e`` instead of the old ``h``         NAK run requests a number that is not missing
+arrival_at_held_e_delivered    selective       a copy arriving at a held ``e`` is delivered (architecture)  held flits inside the receive window
+stale_run_not_clipped          selective       every received run is queued whole                           NAK run outside the retry window
 =============================  ==============  ===========================================================  =======================================================
 
 A NAK that is ignored during a replay, or the NAK timer removed, is not caught
 in the go-back-N model. Both only slow recovery, because the replay in progress
 or the replay timer still resends every lost flit. In the selective replay
-model the NAK timer removed, or the replay timer removed, is not caught either
-(section 8.5.5), because each timer alone recovers every lost flit.
+model the NAK timer removed, the replay timer removed, or the replay after a
+retrain removed, is not caught either (section 8.5.6), because each timer alone
+recovers every lost flit. A NAK send queue that overwrites its last run
+instead of dropping the new one is not caught for the same reason, and it was
+not planted.
 
 8.7 Counterexamples and Directed Tests
 ======================================
@@ -860,9 +917,9 @@ In the RTL the same meeting is expected after a retrain during a backlog. The
 replay of every unacknowledged flit arrives at one flit per flit cycle, in
 step with the delivery of the held flits, so each replayed copy of a held flit
 can arrive at ``e`` in the flit cycle in which its held copy is due. The fix is
-rule 1 of section 8.5.2, under which the arriving copy is dropped and the held
-copy is delivered. Delivering the arriving copy and freeing the held entry in
-the same clock is equivalent.
+the rule of section 13.6.2, under which the arriving copy is dropped and the
+held copy is delivered. Delivering the arriving copy and freeing the held
+entry in the same clock is equivalent.
 
 The table gives the directed test.
 
@@ -900,8 +957,8 @@ are written for the top-level testbench with two FEC builds back to back.
      - Flits 10 and 25 lost, the replay of 10 arrives first, and the replay of 25 arrives while 11 to 24 drain.
      - Flit 25 held during the drain and delivered in its turn. The receive buffer's assertions do not fire.
    * - S4
-     - A loss of 64 consecutive flits followed, within one round trip, by more single-flit losses than the replay queue holds runs.
-     - NAK runs that find the replay queue full dropped and counted, their flits recovered by the NAK timer, no loss.
+     - Small build. Flit 10 lost with later flits held, a ``nak_timeout`` of 2 and a long ``replay_timeout``, so that NAK timer runs of 10 fill the NAK send queue and the replay queue.
+     - Runs that find either queue full dropped, those at the replay queue counted in NAKS_DROPPED. Flit 10 replayed, no loss.
    * - S5
      - Flits 506 to 511 and 0 to 3 lost.
      - One NAK run (506, 10), the ten flits replayed in order across the wrap, each packet delivered once.
@@ -911,3 +968,9 @@ are written for the top-level testbench with two FEC builds back to back.
    * - S7
      - Flits 10 and 15 lost and the NAK run of 15 lost, with the replay timer set well above the NAK timer.
      - Flit 10 replayed from its NAK run, and the run of 15 requested again by the NAK timer once ``e`` reaches 15. Every packet delivered once.
+   * - S8
+     - Flits 10 to 12 lost, with a ``nak_timeout`` and a ``replay_timeout`` of a few clocks, so that a NAK run of 10 waits in the NAK send queue while the timer replay of 10 is delivered.
+     - The run leaves with an acknowledge that covers part of it, and the far transmitter replays only its unacknowledged numbers. Every packet delivered once.
+   * - S9
+     - A retrain requested with a run in the NAK send queue and flits in flight, one of them lost so that a later flit arriving during the retrain finds a run.
+     - No run sent or queued during the retrain. The run found during it counted in SEQ_ERRORS and not requested, its flits sent by the replay after the retrain. Every packet delivered once.

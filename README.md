@@ -116,7 +116,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Proofs of the credit, window, order and buffer invariants | pass | 8 of 8 (5 unbounded, 3 bounded) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 28 of 31 caught, 1 equivalent, 2 waived | | `make mutants` |
-| Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 5,521,197 states, 23 of 23 faults | | `make model` |
+| Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
 | CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,237 s; two cores: 4,014 s | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
