@@ -992,11 +992,18 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - Other load on the machine
    * - Present
      - 8
+     - 979 s
+     - 165 s
+     - 1,144 s
+     - Rumur model checks at four threads for part of the run, and the
+       synthesis step of a layout in its last four minutes
+   * - Before the testbench self-test and the format check
+     - 8
      - 989 s
      - 248 s
      - 1,237 s
      - None
-   * - Present
+   * - Before the testbench self-test and the format check
      - 2
      - 3,040 s
      - 974 s
@@ -1035,10 +1042,15 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 4,179 s
      - One synthesis run on the other six cores
 
-Both present runs passed with the same results: 240 passed and 0 failed,
-8 of 8 proofs, 28 mutants killed, 1 equivalent and 2 waived, and coverage of
-1,388 of 1,419 lines (97.8 %), 669 of 682 branches (98.1 %) and 131 of 131
-bins. The CI service ran the tree before these changes in 1,690 s.
+The present run passed with 242 passed and 0 failed, 8 of 8 proofs, 28
+mutants killed, 1 equivalent and 2 waived, and coverage of 1,388 of 1,419
+lines (97.8 %), 669 of 682 branches (98.1 %) and 131 of 131 bins. The two
+runs before the self-test and the format check had the same results with 240
+passed. The present tree has not been run on two cores. Its additions, the
+self-test in two builds and the format check, took under two minutes of wall
+time at three jobs on eight cores, so the two-core run is expected to stay
+near 4,014 s. The CI service ran the tree before the unit build change in
+1,690 s.
 
 Three changes took the two-core run from 6,649 s to 4,014 s. Each unit
 mutant now starts from the object folder of the product's unit build and
