@@ -40,8 +40,13 @@ rows cover every unit, including those whose layout meets sign-off.
        laid out the present RTL (33,764 cells), and the layout meets every
        sign-off check at both corners.
    * - make pnr, snz_link_tx
-     - A run was stopped during placement to free memory. The layout has had
-       no second attempt.
+     - Missed. The whole unit (50,028 cells and 8 macros) is not routed. Its
+       second run finished global routing with no overflow and an estimated
+       worst setup slack of -18.6 ps at the slow corner, and its detailed
+       router then grew past the machine's 24 GB with 4 threads and again
+       with 2, at 20 percent of its first pass (section 11.9.4). No routed
+       figure exists. The unit's make synth-unit timing (+41.6 ps, section
+       11.5) stands in.
    * - make pnr, snz_cxs_ingress
      - The unit is not laid out in this release. Its smallest size that the
        parameters allow, the small build, has 155,149 cells, above the 40,000

@@ -670,8 +670,9 @@ timing is unchanged. The top level keeps delays measured from its clock pins.
 The link layers and the lane unit get their own flow settings in the plan,
 given in the table below. They are chosen from the first receive layer run
 (section 11.9.4) and from the flow's variable documentation. The lane unit and
-the receive link layer have been laid out with them, and the transmit link
-layer has not. The egress and the link manager keep the settings of their
+the receive link layer have been laid out with them. The transmit link layer
+ran with them up to detailed routing, which ran out of memory (section
+11.9.4). The egress and the link manager keep the settings of their
 passed layouts.
 
 ==================  ============================================  ==============================================
@@ -874,7 +875,7 @@ The units below have not been laid out to the end.
    * - Unit
      - State
    * - ``snz_link_tx``
-     - A run was stopped during placement to free memory
+     - Not routed. Three runs, none finished (below)
    * - ``snz_cxs_ingress``
      - Not laid out in this release. Its ``make synth-unit`` timing stands in
        (section 11.9.3)
@@ -884,6 +885,28 @@ The units below have not been laid out to the end.
    * - ``snz_unpacker``
      - Not laid out in this release. Its ``make synth-unit`` timing stands in
        (section 11.9.3)
+
+The transmit link layer has not been routed. Its first run was stopped
+during placement to free memory. The second ran from its plan row with
+``NUM_CORES=8 make pnr PNR_ONLY=snz_link_tx``, with no other build on the
+machine after its first minute. Synthesis gave 50,028 cells and 8 macros,
+and placement, clock tree synthesis and global routing finished in about 28
+minutes with no global routing overflow, at 41 % utilization. After the
+repair that follows global routing, the estimated worst setup slack at
+``WC`` was -18.6 ps, from the input ``i_pay`` to a data input of a retry
+buffer macro. Detailed routing with 4 threads then grew to 23.3 GB at 20
+percent of its first pass, with no violation reported so far, and the
+kernel stopped it for lack of memory after 6 minutes (24.3 GB peak). A third
+run went on from the saved global routing with 2 router threads. Its memory
+grew at the same rate, about 2.3 GB a minute, to 23.0 GB at 20 percent of
+the first pass, and it was stopped there after 12 minutes, before the
+machine ran out of memory. The router's memory on this unit therefore does
+not follow its thread count, unlike the receive layer's, and the unit cannot
+be routed whole on a machine of 24 GB with these settings. An intermediate
+report of the global router, before it removed its overflow, put all 59 of
+its overflows on one group of nets, bits 252 to 255 of the retry buffer read
+data and two payload input bits. No layout figure exists for this unit, and
+section 10.2 lists the miss.
 
 ``make pnr`` without ``UNIT`` has not been run through the whole plan. The
 sign-off check was also run on copies of the egress reports with a hold

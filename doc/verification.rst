@@ -968,9 +968,13 @@ on lines of its own, and were left so. The format of a line can
 differ between Verible versions. The RTL was formatted with a Verible
 build that reports version ``head`` and a commit timestamp of 2026-06-09.
 
-The formatting changed whitespace only. With the whitespace outside string
-literals and the format markers removed, every RTL file is identical to its
-form before formatting.
+The formatting changed whitespace and line breaks only. With the whitespace
+outside string literals and the format markers removed, every RTL file is
+identical to its form before formatting, and Yosys (``read_slang``, ``proc``
+and ``stat``) gives the same cell statistics for both builds before and
+after. The synthesis, layout and gate-level runs of sections 11 and 12.9
+that name the present RTL were run on its form before formatting, except
+the transmit link layer runs of section 11.9.4, which used the formatted RTL.
 
 12.6.2 Run time
 ---------------

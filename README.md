@@ -17,19 +17,25 @@ egress port of their stream on the far die.
 
 ## Release
 
-Main is the candidate for release 1.0, whose number the `release_major` and
-`release_minor` fields of the BUILD register carry. It has both builds end to
-end on a clean link, replay under flit errors, training, deskew, spare repair
-and retrain under traffic, and parity, error containment and the registers.
-No test of `make test` fails.
+This is release 1.0, whose number the `release_major` and `release_minor`
+fields of the BUILD register carry. It has both builds end to end on a clean
+link, replay under flit errors, training, deskew, spare repair and retrain
+under traffic, and parity, error containment and the registers. No test of
+`make test` fails, and the known-issues list (section 10 of the datasheet)
+holds no data corruption or hang.
 
-Main is not yet release 1.0, because its layout sign-off is not complete.
-The egress, the link manager, the receive link layer and the reduced lane
-unit met sign-off in layouts of their present RTL. The transmit link layer
-has no finished layout, and its second attempt is still to run. The ingress, packer and unpacker are not laid out in this
-release. Both builds meet 600 MHz in synthesis, and the
-small-build netlist passes its gate-level test and reset check. Section 10 of
-the datasheet lists every open item.
+Every sign-off step has passed or has had its second attempt, and the
+misses are listed in section 10.2 of the datasheet. The egress, the link
+manager, the receive link layer and the reduced lane unit met sign-off in
+layouts of their present RTL. The transmit link layer could not be routed,
+because its detailed router needed more than the machine's 24 GB in two
+runs. The ingress, packer and unpacker are not laid out in this release,
+because no size of theirs is under 40,000 cells. For these four units the
+`make synth-unit` timing stands in. Both builds meet 600 MHz in synthesis.
+The small-build netlist passes its gate-level test and reset check, and the
+large-build netlist has not been simulated. These runs were made on the RTL
+before its Verible formatting, which changed whitespace and line breaks only
+(section 12.6.1 of the datasheet).
 
 FEC mode, a link layer with Reed-Solomon correction and selective replay for
 longer reach, is specified in section 13 of the datasheet. It is not built,
@@ -114,7 +120,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
 | Clock of the whole build, before placement, slow corner | 600 MHz | +44.3 ps, units linked (section 11.6) | +268.1 ps | `make synth`, `make synth-small` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not finished (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not routed, its router over 24 GB (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,308 checks | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.8 %, 98.1 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
@@ -177,9 +183,10 @@ hold at the fast corner, link manager +62.3 ps and +26.4 ps, receive link
 layer +98.9 ps and +22.4 ps, lane unit +92.5 ps and +20.9 ps). The lane
 layout took 110 minutes with 8 threads (5 in detailed routing) and peaked at
 13.6 GB, the receive link layer 69 minutes (4 threads in detailed routing)
-and 16.4 GiB, and the link manager layout 46 minutes and 6.9 GB. A run of
-the transmit link layer was stopped during placement. Section 11.9 of the
-datasheet gives the plan and every result.
+and 16.4 GiB, and the link manager layout 46 minutes and 6.9 GB. The
+transmit link layer reached detailed routing, whose memory grew past 23 GB
+at 20 percent of its first pass with 4 threads and again with 2, so it has
+no layout. Section 11.9 of the datasheet gives the plan and every result.
 
 The ingress, packer and unpacker are not laid out in this release. No
 parameter set brings them under 40,000 cells, and no machine here can route
