@@ -3,6 +3,9 @@ rtl/common/snz_crc32_table_pkg.sv
 rtl/common/snz_sync_bit.sv
 rtl/common/snz_ram_1p.sv
 rtl/common/snz_crc32.sv
+rtl/fec/snz_fec_pkg.sv
+rtl/fec/snz_fec_enc.sv
+rtl/fec/snz_fec_dec.sv
 rtl/cxs_ingress/snz_cxs_ingress_activation.sv
 rtl/cxs_ingress/snz_cxs_ingress_decode.sv
 rtl/cxs_ingress/snz_cxs_ingress_queue.sv

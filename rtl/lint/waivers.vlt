@@ -8,6 +8,9 @@
 // The package states the whole flit geometry, and not every constant is read
 lint_off -rule UNUSEDPARAM -file "*rtl/common/snz_pkg.sv"
 
+// The FEC package serves the encoder and the decoder, and a lint run of one leaves the other's constants unread
+lint_off -rule UNUSEDPARAM -file "*rtl/fec/snz_fec_pkg.sv"
+
 // The flit accessors take a whole flit and return one field of it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/snz_pkg.sv" -match "*function variable*flit*"
 
