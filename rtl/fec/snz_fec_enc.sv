@@ -25,14 +25,14 @@ module snz_fec_enc
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  // Symbols 0 to 62 but the two parity symbols, which arrive as zero
+  // Covered symbols without the parity symbols
   localparam logic [SYMBOLS-1:0] COVER_SYMBOLS =
       ~((SYMBOLS'(1) << PARITY_LOW) | (SYMBOLS'(1) << PARITY_HIGH) | (SYMBOLS'(1) << CRC_SYMBOL));
 
   localparam flit_mask_t SUM_MASK = syndrome_masks(1'b0, COVER_SYMBOLS);
   localparam flit_mask_t WEIGHTED_MASK = syndrome_masks(1'b1, COVER_SYMBOLS);
 
-  // Parity share of the CRC symbol: r_58 gains CRC_LOW * r_63, r_59 gains r_63 more
+  // The CRC symbol r_63 adds CRC_LOW * r_63 to r_58 and that plus r_63 to r_59
   localparam gf_t CRC_LOW = gf_mul(PARITY_B, gf_alpha_pow(CRC_SYMBOL)) ^ PARITY_A;
 
   localparam int unsigned LOW_LSB = PARITY_LOW * CODEWORDS * GF_W;
@@ -126,6 +126,7 @@ module snz_fec_enc
       low2_r  <= low_nxt;
       high2_r <= high_nxt;
     end
+    // Stage 3 only carries the parity to the clock of its flit
     if (valid2_r) begin
       low3_r  <= low2_r;
       high3_r <= high2_r;
