@@ -111,6 +111,11 @@ module tb_fec;
     return 8'(rng.range(1, 255));
   endfunction
 
+  // Per-codeword fields in decimal, so that failures group by kind
+  function automatic string fields(bit [CODEWORDS-1:0][5:0] value);
+    return $sformatf("%0d/%0d/%0d/%0d", value[0], value[1], value[2], value[3]);
+  endfunction
+
   // Logical lane of symbol j
   function automatic bit [5:0] lane_of(int unsigned symbol);
     return SMALL ? 6'(symbol % LANES_SMALL) : 6'(symbol);
@@ -125,7 +130,7 @@ module tb_fec;
     snz_tb_fec_encode(data, flit);
     bare = zero_parity(flit);
     crc  = snz_tb_crc32(bare[COVER_BITS-1:0]);
-    snz_tb_log::check(flit[8*CRC_BYTE+:32] == crc, $sformatf("reference CRC %08h, bench %08h",
+    snz_tb_log::check(flit[8*CRC_BYTE+:32] == crc, $sformatf("reference CRC %0d, bench %0d",
                                                                flit[8*CRC_BYTE+:32], crc));
     return flit;
   endfunction
@@ -162,16 +167,19 @@ module tb_fec;
 
     if (enc_board.size() != 0 && enc_board[0].due == now) begin
       result = enc_board.pop_front();
-      snz_tb_log::check(enc_out_valid === 1'b1, $sformatf("enc flit %0d: o_flit_valid missing", result.id));
+      snz_tb_log::check(enc_out_valid === 1'b1,
+                        $sformatf("enc flit %0d: o_flit_valid missing", result.id));
       if (enc_out_valid !== 1'b1) return;
       enc_seen++;
       parity_mask = '0;
       parity_mask[8*4*PARITY_LOW+:64] = '1;
-      snz_tb_log::check(enc_out === result.flit, $sformatf("enc flit %0d: o_flit differs from reference", result.id));
+      snz_tb_log::check(enc_out === result.flit,
+                        $sformatf("enc flit %0d: o_flit differs from reference", result.id));
       snz_tb_log::check((enc_out & ~parity_mask) === (result.sent & ~parity_mask),
                         $sformatf("enc flit %0d: bytes other than 232 to 239 changed", result.id));
       snz_tb_fec_syndromes(enc_out, syndromes);
-      snz_tb_log::check(syndromes == '0, $sformatf("enc flit %0d: syndromes %016h", result.id, syndromes));
+      snz_tb_log::check(syndromes == '0,
+                        $sformatf("enc flit %0d: syndromes %0d", result.id, syndromes));
     end else if (enc_out_valid !== 1'b0) begin
       snz_tb_log::fail($sformatf("enc: o_flit_valid %b with no flit due", enc_out_valid));
     end
@@ -193,11 +201,11 @@ module tb_fec;
                         $sformatf("dec %s: o_uncorrectable %b, expected %b", result.what,
                                   dec_uncorrectable, result.uncorrectable));
       snz_tb_log::check(dec_symbol === result.symbol,
-                        $sformatf("dec %s: o_symbol %h, expected %h", result.what, dec_symbol,
-                                  result.symbol));
+                        $sformatf("dec %s: o_symbol %s, expected %s", result.what,
+                                  fields(dec_symbol), fields(result.symbol)));
       snz_tb_log::check(dec_lane === result.lane,
-                        $sformatf("dec %s: o_lane %h, expected %h", result.what, dec_lane,
-                                  result.lane));
+                        $sformatf("dec %s: o_lane %s, expected %s", result.what, fields(dec_lane),
+                                  fields(result.lane)));
     end else if (dec_out_valid !== 1'b0) begin
       snz_tb_log::fail($sformatf("dec: o_valid %b with no flit due", dec_out_valid));
     end
@@ -282,12 +290,12 @@ module tb_fec;
     junk            = random_flit();
     enc_cover       = junk[COVER_BITS-1:0];
     if (enc_start) begin
-      encoded     = encode(enc_data);
-      pending.due   = now + COVER_LEAD;
-      pending.flit  = encoded;
-      pending.id    = enc_count++;
-      junk        = zero_parity(encoded);
-      enc_cover   = junk[COVER_BITS-1:0];
+      encoded      = encode(enc_data);
+      pending.due  = now + COVER_LEAD;
+      pending.flit = encoded;
+      pending.id   = enc_count++;
+      junk         = zero_parity(encoded);
+      enc_cover    = junk[COVER_BITS-1:0];
       cover_pipe.push_back(pending);
     end
 
@@ -295,10 +303,11 @@ module tb_fec;
     enc_flit_valid = 1'b0;
     enc_flit       = random_flit();
     if (cover_pipe.size() != 0 && cover_pipe[0].due == now) begin
-      pending          = cover_pipe.pop_front();
+      pending        = cover_pipe.pop_front();
       enc_flit_valid = 1'b1;
       enc_flit       = zero_parity(pending.flit);
-      enc_board.push_back('{due: now + ENC_LATENCY, flit: pending.flit, sent: enc_flit, id: pending.id});
+      enc_board.push_back('{due: now + ENC_LATENCY, flit: pending.flit, sent: enc_flit,
+                            id: pending.id});
       if (loop) begin
         looped = expect_singles(pending.flit, '0, '0, $sformatf("loop %0d clean", pending.id));
         if (loop_expect.exists(pending.id)) begin
@@ -437,6 +446,14 @@ module tb_fec;
     reset_for(2);
     quiet_after_reset("enc");
     enc_random(200, 0, 1);
+
+    // New flits from the first clock after reset
+    repeat (40) begin
+      send_encoder(random_flit());
+      step();
+    end
+    reset_for(1);
+    enc_random(200, 0, 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -507,6 +524,7 @@ module tb_fec;
       received = random_flit();
       send_decoder(received, expect_reference(received, $sformatf("random value %0d", n)));
       step();
+      while (rng.percent(30)) step();
     end
     drain();
   endtask
@@ -559,7 +577,8 @@ module tb_fec;
           received = symbol_error(received, c, w, k == 0 ? 8'hFF : nonzero_byte());
           symbol[c] = 6'(w);
         end
-        send_decoder(received, expect_singles(encoded, '1, symbol, $sformatf("word %0d pass %0d", w, k)));
+        send_decoder(received, expect_singles(encoded, '1, symbol,
+                                              $sformatf("word %0d pass %0d", w, k)));
         step();
       end
     end
@@ -643,6 +662,20 @@ module tb_fec;
     reset_for(2);
     quiet_after_reset("dec");
     dec_clean(100);
+
+    // New flits from the first clock after reset
+    repeat (40) begin
+      flit_t                   encoded;
+      bit [CODEWORDS-1:0][5:0] symbol;
+      encoded   = encode(random_flit());
+      symbol    = '0;
+      symbol[2] = 6'd7;
+      send_decoder(symbol_error(encoded, 2, 7, 8'h81),
+                   expect_singles(encoded, 4'b0100, symbol, "before reset"));
+      step();
+    end
+    reset_for(1);
+    dec_several(200);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -686,8 +719,10 @@ module tb_fec;
     loop_test(2000, 1);
     loop_test(500, 4);
 
-    snz_tb_log::info($sformatf("%0d encoder flits and %0d decoder flits checked", enc_seen, dec_seen));
+    snz_tb_log::info($sformatf("%0d encoder flits and %0d decoder flits checked", enc_seen,
+                               dec_seen));
     snz_tb_log::summary();
+    if (snz_tb_log::failed != 0) $fatal(1, "%0d check(s) failed", snz_tb_log::failed);
     $finish;
   end
 
