@@ -765,8 +765,9 @@ results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
 -------------------------
 
 ``dv/tb/snz_tb_fec.c`` implements the Reed-Solomon code of FEC mode
-(section 13.4) from its definition, for the lane monitor of that mode. FEC
-mode is not built yet, so no test of the adapter calls it.
+(section 13.4) from its definition, for the lane monitor of that mode and
+for the FEC unit testbench of section 12.5.2. The adapter is not built with
+FEC mode yet, so no top-level test calls it.
 
 The C code builds log and antilog tables from the polynomial at its first
 call. Its DPI-C functions are imported in ``snz_tb_pkg`` and are listed below.
@@ -832,6 +833,80 @@ A scratch copy of ``snz_tb_fec.c`` with the polynomial 0x12D, which is also
 primitive, was run once and failed the self-test with 75,890 of its FEC
 checks failed, from the parity and the syndromes of the first encoded flit
 on.
+
+12.5.2 FEC unit testbench
+-------------------------
+
+``tb_fec`` (``dv/unit/fec``) drives ``snz_fec_enc`` and ``snz_fec_dec``
+through the ports of section 13.9 and checks them against the reference code
+of section 12.5.1. It is the unit ``fec`` of ``scripts/run_unit.sh`` and runs
+in both builds with seed 1. The decoder takes ``SMALL`` from the build, so the
+large build checks the lane mapping ``j`` and the small build the mapping
+``j mod 16`` of section 13.4.4. The encoder has no parameter and is run
+the same way in both builds.
+
+Every flit is made from random data by ``snz_tb_fec_encode``, and its CRC is
+compared with the testbench's own CRC-32 of bytes 0 to 251 taken with bytes
+232 to 239 zero. The encoder gets the covered bits and, exactly three clocks
+later, the flit with its CRC, both with bytes 232 to 239 zero. The inputs
+carry random values while their valid is low. Results go into a scoreboard
+queue with the clock in which they are due, so back-to-back traffic is
+checked clock by clock and a missing, late or unexpected valid fails. Each
+encoder flit is checked for ``o_flit_valid`` one clock after
+``i_flit_valid``, ``o_flit`` equal to the reference flit, every byte other
+than 232 to 239 equal to the input, and zero syndromes. Each decoder flit is
+checked for ``o_valid`` two clocks after ``i_valid`` and for ``o_flit``,
+``o_corrected``, ``o_uncorrectable``, ``o_symbol`` and ``o_lane``. Where a
+flit has at most one symbol error per codeword the expected results are
+formed in the testbench from sections 13.4.3 and 13.4.4. Otherwise they are
+the reference decoder's, with bytes 232 to 239 set to zero and the lane taken
+from the reported symbol.
+
+The tests are listed below.
+
+=================  ============================================================  ============
+Test               Stimulus                                                      Flits
+=================  ============================================================  ============
+Example            The flits of section 13.4.5, with the parity and CRC bytes    1 and 2
+                   of the idle flit compared with the values given there
+Encoder patterns   All-zero and all-ones data, the two alternating every         322
+                   clock, and each byte set alone
+Encoder random     Every clock, with 40% of the clocks idle, and one flit in     7,000
+                   four clocks
+Encoder reset      Reset for two clocks in a stream, eight quiet clocks, then    480
+                   a stream, and a one-clock reset followed at once by a
+                   stream
+Clean              Encoded flits, among them all-zero and all-ones data          1,002
+Single errors      Every codeword, symbol and nonzero error value, every         65,280
+                   clock
+Symbol pairs       Every pair of symbols, once with equal and once with          4,032
+                   different errors, the codeword in turn
+Double errors      Random pairs in one codeword with random errors, equal in     4,000
+                   about a tenth of the cases
+Random values      Random 2048-bit values, with 30% of the clocks idle           2,000
+Several codewords  One error in each of a random set of codewords, and in 30%    2,000
+                   of the flits a second error in some of them
+Lane words         Every 32-bit word inverted, and with three random errors in   256
+                   each of its bytes
+Decoder reset      As for the encoder, with single errors and several            about 380
+                   codewords after the reset
+Loop               Encoder output fed straight into the decoder, half of the     2,500
+                   flits with one symbol error on the way, every clock and
+                   one flit in four clocks
+=================  ============================================================  ============
+
+With seed 1 each build made 618,457 checks on 10,297 encoder and 81,452
+decoder flits, and none failed (``make unit-fec-large`` and ``make
+unit-fec-small``). A build and run took about 72 s of wall time at
+``JOBS=3`` on an eight-core machine shared with other work.
+
+Two scratch copies of the testbench, each with one wrong expectation, were
+run once in the large build against the units. One expected the small
+build's lane ``j mod 16`` in the large build and failed 53,765 checks, all of
+them on ``o_lane`` (among them 48,960 single errors, those at symbols 16 to
+63). The other expected the encoder output to equal its input, parity
+included, and failed 10,297 checks, one for each encoder flit. Both ended
+with the failure count and a nonzero exit status.
 
 12.6 Continuous integration
 ===========================

@@ -498,20 +498,27 @@ module tb_fec;
     drain();
   endtask
 
-  // Every pair of symbols with equal errors, codeword by turns
+  // Every pair of symbols, once with equal errors and once with different
+  // ones, the codeword by turns. Equal errors give S0 = 0, so only the
+  // different ones can be miscorrected.
   task automatic dec_doubles_pairs();
     flit_t       received;
     int unsigned c;
     bit [7:0]    value;
+    bit [7:0]    other;
     c = 0;
     for (int first = 0; first < SYMBOLS; first++) begin
       for (int second = first + 1; second < SYMBOLS; second++) begin
-        value    = nonzero_byte();
-        received = symbol_error(encode(random_flit()), c, first, value);
-        received = symbol_error(received, c, second, value);
-        send_decoder(received, expect_reference(received,
-                     $sformatf("pair c%0d j%0d j%0d", c, first, second)));
-        step();
+        for (int same = 0; same < 2; same++) begin
+          value    = nonzero_byte();
+          other    = 8'(rng.range(1, 254));
+          other    = same ? value : (other >= value ? other + 1'b1 : other);
+          received = symbol_error(encode(random_flit()), c, first, value);
+          received = symbol_error(received, c, second, other);
+          send_decoder(received, expect_reference(received,
+                       $sformatf("pair c%0d j%0d j%0d same %0d", c, first, second, same)));
+          step();
+        end
         c = (c + 1) % CODEWORDS;
       end
     end
