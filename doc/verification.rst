@@ -902,9 +902,9 @@ unit-fec-small``). A build and run took about 72 s of wall time at
 
 Two scratch copies of the testbench, each with one wrong expectation, were
 run once in the large build against the units. One expected the small
-build's lane ``j mod 16`` in the large build and failed 53,765 checks, all of
-them on ``o_lane`` (among them 48,960 single errors, those at symbols 16 to
-63). The other expected the encoder output to equal its input, parity
+build's lane ``j mod 16`` in the large build and failed 54,133 checks. One
+was the lane of the example of section 13.4.5 and the others were on
+``o_lane``, among them the 48,960 single errors at symbols 16 to 63. The other expected the encoder output to equal its input, parity
 included, and failed 10,297 checks, one for each encoder flit. Both ended
 with the failure count and a nonzero exit status.
 
