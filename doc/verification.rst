@@ -856,18 +856,18 @@ encoder flit is checked for ``o_flit_valid`` one clock after
 ``i_flit_valid``, ``o_flit`` equal to the reference flit, every byte other
 than 232 to 239 equal to the input, and zero syndromes. Each decoder flit is
 checked for ``o_valid`` two clocks after ``i_valid`` and for ``o_flit``,
-``o_corrected``, ``o_uncorrectable``, ``o_symbol`` and ``o_lane``. Where a
-flit has at most one symbol error per codeword the expected results are
-formed in the testbench from sections 13.4.3 and 13.4.4. Otherwise they are
-the reference decoder's, with bytes 232 to 239 set to zero and the lane taken
-from the reported symbol.
+``o_corrected``, ``o_uncorrectable``, ``o_symbol`` and ``o_lane``. For clean
+flits, single errors, lane words and the loop the expected results are formed
+in the testbench from sections 13.4.3 and 13.4.4. For the other tests they
+are the reference decoder's, with bytes 232 to 239 set to zero and the lane
+taken from the reported symbol.
 
 The tests are listed below.
 
 =================  ============================================================  ============
 Test               Stimulus                                                      Flits
 =================  ============================================================  ============
-Example            The flits of section 13.4.5, with the parity and CRC bytes    1 and 2
+Example            The flits of section 13.4.5, with the parity and CRC bytes    3
                    of the idle flit compared with the values given there
 Encoder patterns   All-zero and all-ones data, the two alternating every         322
                    clock, and each byte set alone
@@ -897,8 +897,9 @@ Loop               Encoder output fed straight into the decoder, half of the    
 
 With seed 1 each build made 618,457 checks on 10,297 encoder and 81,452
 decoder flits, and none failed (``make unit-fec-large`` and ``make
-unit-fec-small``). A build and run took about 72 s of wall time at
-``JOBS=3`` on an eight-core machine shared with other work.
+unit-fec-small``). A clean build and run of both builds took 123 s of wall
+time at ``JOBS=3`` on an eight-core machine shared with other work, of which
+the two simulations took about 4 s each.
 
 Two scratch copies of the testbench, each with one wrong expectation, were
 run once in the large build against the units. One expected the small
