@@ -102,8 +102,12 @@ The missing features and tests are listed below.
    * - Top-level register tests
      - The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
    * - FEC mode
-     - FEC mode is specified in section 13 and not yet built. There is no
-       RTL, no ``FEC`` parameter and no test of it.
+     - FEC mode is specified in section 13 and not yet built. Its encoder
+       and decoder units exist with their unit testbench (section 12.5.2)
+       and their synthesis (section 11.5), but the top level does not
+       instantiate them, and there is no ``FEC`` parameter, no selective
+       replay RTL and no top-level test of FEC mode. The two units have no
+       mutant rows, formal proofs or layouts yet.
 
 10.4 Weaknesses
 ===============

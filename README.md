@@ -39,7 +39,9 @@ before its Verible formatting, which changed whitespace and line breaks only
 
 FEC mode, a link layer with Reed-Solomon correction and selective replay for
 longer reach, is specified in section 13 of the datasheet. It is not built,
-and no build of this repository has it.
+and no build of this repository has it. Its encoder and decoder units are in
+`rtl/fec` with their unit testbench, but the top level does not instantiate
+them.
 
 ## Builds
 
