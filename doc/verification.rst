@@ -1072,6 +1072,12 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - Other load on the machine
    * - Present
      - 8
+     - 518 s
+     - 138 s
+     - 656 s
+     - None
+   * - Before the FEC units and their unit testbench
+     - 8
      - 979 s
      - 165 s
      - 1,144 s
@@ -1122,14 +1128,18 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 4,179 s
      - One synthesis run on the other six cores
 
-The present run passed with 242 passed and 0 failed, 8 of 8 proofs, 28
-mutants killed, 1 equivalent and 2 waived, and coverage of 1,388 of 1,419
-lines (97.8 %), 669 of 682 branches (98.1 %) and 131 of 131 bins. The two
-runs before the self-test and the format check had the same results with 240
-passed. The present tree has not been run on two cores. Its additions, the
-self-test in two builds and the format check, took under two minutes of wall
-time at three jobs on eight cores, so the two-core run is expected to stay
-near 4,014 s. The CI service ran the tree before the unit build change in
+The present run passed with 244 passed and 0 failed, 8 of 8 proofs, 28
+mutants killed, 1 equivalent and 2 waived, and coverage of 1,434 of 1,465
+lines (97.9 %), 699 of 712 branches (98.2 %) and 131 of 131 bins. The run
+before the FEC units had 242 passed and coverage of 1,388 of 1,419 lines and
+669 of 682 branches, and the two runs before the self-test and the format
+check had 240 passed. The present run took less time than the one before it
+on the same machine, which had other work on it, so the run times are only a
+rough guide. The present tree has not been run on two cores. Its additions
+since the two-core run, the self-test and the FEC unit testbench in two
+builds each and the format check, took under five minutes of wall time at
+three jobs on eight cores, so the two-core run is expected to stay well
+inside the limit. The CI service ran the tree before the unit build change in
 1,690 s.
 
 Three changes took the two-core run from 6,649 s to 4,014 s. Each unit
@@ -1297,11 +1307,10 @@ run on the present tree in one piece.
 
 CI then ran every test of ``make test`` on instrumented builds and read the
 coverage from those runs (``.ci/run``, which calls ``make coverage-report
-COV_DIR=build``). On the present tree that report passed with 1,356 of 1,387
-RTL lines (97.8 %), 661 of 674 branches (98.1 %) and all 131 cover point
-bins, with no exclusion. On the tree before the last packer change it gave
-1,327 of 1,358 lines, 665 of 678 branches and 131 bins, and its 31 uncovered
-lines are in ``snz_link_fsm`` (14),
+COV_DIR=build``). On the present tree that report passed with 1,434 of 1,465
+RTL lines (97.9 %), 699 of 712 branches (98.2 %) and all 131 cover point
+bins, with no exclusion. The FEC units (section 12.5.2) add 46 lines and 30
+branches, all covered by their unit testbench. The 31 uncovered lines are in ``snz_link_fsm`` (14),
 ``snz_link_tx`` (6), ``snz_lane_rx`` (4), ``snz_cxs_egress`` (2),
 ``snz_lane_align`` (2), ``snz_link_regs`` (2) and
 ``snz_cxs_ingress_activation`` (1). They have not been examined.
