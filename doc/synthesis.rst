@@ -273,7 +273,7 @@ The table lists the runs of the present RTL of each unit. The FEC encoder
 and decoder are units of FEC mode (section 13), which the top level does not
 instantiate yet. The encoder has no build parameter. Both meet 600 MHz with
 their registered outputs against the 250 ps unit budget as their worst
-paths. The small decoder differs only in its lane output and was not run.
+paths. The small decoder differs only in its lane output.
 One row is of older RTL: the small link manager run was made before its transmit retrain
 output was added. The
 small build's parameters were given with ``UNIT_PARAMS``, for example
@@ -324,8 +324,10 @@ Module               Build  Target                                      Worst   
                             ``UNIT_PARAMS="NUM_PORTS 2 PHYS_LANES
                             17 SPARE_LANES 1 POOL_SLOTS 512 SMALL 1"``
 ``snz_fec_enc``      Both   ``make synth-unit UNIT=snz_fec_enc``           150.7         0.0    12,072    2,243    2041.0       0    145
-``snz_fec_dec``      Large  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,854    4,066    4116.4       0    180
+``snz_fec_dec``      Large  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,861    4,066    4139.4       0    217
                             ``UNIT_PARAMS="SMALL 0"``
+``snz_fec_dec``      Small  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,854    4,066    4116.4       0    180
+                            ``UNIT_PARAMS="SMALL 1"``
 ``snz_d2d_top``      Small  ``make synth-small``                           268.1         0.0   886,547  103,692  158339.8      28   4305
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
 
