@@ -6,6 +6,9 @@
 package snz_fec_pkg;
 
   import snz_pkg::FLIT_W;
+  import snz_pkg::MAX_STREAMS;
+  import snz_pkg::FREED_W;
+  import snz_pkg::PAYLOAD_SLOTS;
 
   // ---------------------------------------------------------------------------
   // Field and code geometry
@@ -118,5 +121,70 @@ package snz_fec_pkg;
     end
     return masks;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Link layer in FEC mode
+  // ---------------------------------------------------------------------------
+  // verilog_format: off (Verible does not align localparam values)
+  localparam int unsigned FEC_SEQ_W         = 9;
+  localparam int unsigned FEC_PAYLOAD_SLOTS = 13;
+  localparam int unsigned EXT_LSB           = 1792;
+  localparam int unsigned EXT_W             = 64;
+  localparam int unsigned EXT_SLOT          = PAYLOAD_SLOTS - 1;
+  localparam int unsigned REPLAY_RUNS       = 16;
+  localparam int unsigned NAK_RUNS          = 4;
+  localparam int unsigned SCORE_W           = 16;
+  localparam int unsigned SCORE_RISE        = 8;
+  // verilog_format: on
+
+  function automatic int unsigned cfg_fec_retry_depth(bit is_small);
+    return is_small ? 64 : 256;
+  endfunction
+
+  // Run of consecutive sequence numbers, count 1 to RETRY_DEPTH
+  typedef struct packed {
+    logic [FEC_SEQ_W-1:0] count;
+    logic [FEC_SEQ_W-1:0] first;
+  } nak_run_t;
+
+  // Header extension, flit bits 1855:1792, bit 0 first
+  typedef struct packed {
+    logic [EXT_W-22:0]    reserved;
+    nak_run_t             nak;
+    logic                 nak_valid;
+    logic                 ack_msb;
+    logic                 seq_msb;
+  } flit_ext_t;
+
+  // Header fields that arrive with every good flit
+  typedef struct packed {
+    logic [MAX_STREAMS-1:0][FREED_W-1:0] freed;
+    nak_run_t                            nak;
+    logic                                nak_valid;
+    logic [FEC_SEQ_W-1:0]                ack;
+  } fec_far_info_t;
+
+  // ---------------------------------------------------------------------------
+  // Event pulses of FEC mode for the counters and the lane scores
+  // ---------------------------------------------------------------------------
+  // replays is the increment of REPLAYS, 0 to 2
+  typedef struct packed {
+    logic [1:0] replays;
+    logic       nak_received;
+    logic       nak_dropped;
+    logic       nak_sent;
+    logic       flit_replayed;
+  } fec_tx_event_t;
+
+  // counted marks a flit counted by the receive checks, good or bad, with the
+  // logical lanes of its corrected symbols
+  typedef struct packed {
+    logic                                corrected_flit;
+    logic                                uncorrectable_flit;
+    logic                                bad_after_correction;
+    logic                                counted;
+    logic [CODEWORDS-1:0]                symbol_valid;
+    logic [CODEWORDS-1:0][SYMBOL_W-1:0]  symbol_lane;
+  } fec_rx_event_t;
 
 endpackage
