@@ -5,8 +5,10 @@
 
 module snz_d2d_top
   import snz_pkg::*;
+  import snz_fec_pkg::*;
 #(
   parameter bit          SMALL       = 1'b0,
+  parameter bit          FEC         = 1'b0,
   parameter bit          CXS_CHECK   = 1'b1,
   parameter int unsigned NUM_PORTS   = cfg_num_ports(SMALL),
   parameter int unsigned CXS_DATA_W  = cfg_cxs_data_w(SMALL),
@@ -97,7 +99,8 @@ module snz_d2d_top
   // ---------------------------------------------------------------------------
   // verilog_format: off (Verible does not align localparam values)
   localparam int unsigned BEATS       = cfg_beats(SMALL);
-  localparam int unsigned RETRY_DEPTH = cfg_retry_depth(SMALL);
+  localparam int unsigned RETRY_DEPTH = FEC ? cfg_fec_retry_depth(SMALL) : cfg_retry_depth(SMALL);
+  localparam int unsigned SLOT_LIMIT  = FEC ? FEC_PAYLOAD_SLOTS : PAYLOAD_SLOTS;
   localparam int unsigned POOL_SLOTS  = cfg_pool_slots(SMALL);
   localparam int unsigned QUEUE_SLOTS = cfg_queue_slots(SMALL);
   localparam int unsigned CXS_SLOTS   = CXS_DATA_W / SLOT_W;
@@ -155,15 +158,16 @@ module snz_d2d_top
   // Receive link layer outputs
   logic                                        acc_valid;
   payload_t                                    acc;
-  logic [SEQ_W-1:0]                            local_ack;
-  logic                                        local_nak;
-  logic                                        local_nak_sent;
   logic                                        far_valid;
-  far_info_t                                   far;
+  logic [MAX_STREAMS-1:0][FREED_W-1:0]         far_freed;
   rx_event_t                                   rx_event;
   logic                                        rx_synced;
   logic                                        rx_bad_run;
   logic [15:0]                                 bad_threshold;
+
+  // FEC mode events, zero in CRC mode
+  fec_tx_event_t                               fec_tx_event;
+  fec_rx_event_t                               fec_rx_event;
 
   // Unpacker to egress
   slot_t [NUM_PORTS-1:0][CXS_SLOTS-1:0]        str_slots;
@@ -227,7 +231,8 @@ module snz_d2d_top
   // ---------------------------------------------------------------------------
   snz_packer #(
     .NUM_PORTS   (NUM_PORTS),
-    .QUEUE_SLOTS (QUEUE_SLOTS)
+    .QUEUE_SLOTS (QUEUE_SLOTS),
+    .SLOT_LIMIT  (SLOT_LIMIT)
   ) u_packer (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -241,37 +246,11 @@ module snz_d2d_top
     .i_credit_init (credit_init),
     .i_far_pool    (far_pool),
     .i_far_valid   (far_valid),
-    .i_far_freed   (far.freed),
+    .i_far_freed   (far_freed),
     .i_quantum     (cfg.quantum[NUM_PORTS-1:0]),
     .o_pay_valid   (pay_valid),
     .o_pay         (pay),
     .i_pay_ready   (pay_ready)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Transmit link layer
-  // ---------------------------------------------------------------------------
-  snz_link_tx #(
-    .RETRY_DEPTH(RETRY_DEPTH)
-  ) u_link_tx (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_link_up        (link_up),
-    .i_retrain        (tx_retrain),
-    .i_replay_timeout (cfg.replay_timeout),
-    .i_pay_valid      (pay_valid),
-    .i_pay            (pay),
-    .o_pay_ready      (pay_ready),
-    .i_local_ack      (local_ack),
-    .i_local_nak      (local_nak),
-    .o_local_nak_sent (local_nak_sent),
-    .i_local_freed    (local_freed),
-    .i_far_valid      (far_valid),
-    .i_far            (far),
-    .i_tick           (tick),
-    .o_flit_valid     (tx_flit_valid),
-    .o_flit           (tx_flit),
-    .o_event          (tx_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -301,31 +280,169 @@ module snz_d2d_top
   );
 
   // ---------------------------------------------------------------------------
-  // Receive link layer
+  // Link layers
   // ---------------------------------------------------------------------------
-  snz_link_rx #(
-    .RETRY_DEPTH(RETRY_DEPTH)
-  ) u_link_rx (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_link_up        (link_up),
-    .i_link_active    (link_active),
-    .i_retrain        (retrain),
-    .i_nak_timeout    (cfg.nak_timeout),
-    .i_bad_threshold  (bad_threshold),
-    .i_flit_valid     (rx_flit_valid),
-    .i_flit           (rx_flit),
-    .o_acc_valid      (acc_valid),
-    .o_acc            (acc),
-    .o_local_ack      (local_ack),
-    .o_local_nak      (local_nak),
-    .i_local_nak_sent (local_nak_sent),
-    .o_far_valid      (far_valid),
-    .o_far            (far),
-    .o_event          (rx_event),
-    .o_synced         (rx_synced),
-    .o_bad_run        (rx_bad_run)
-  );
+  if (FEC) begin : g_fec
+    logic                                      crc_cover_valid;
+    logic [CRC_COVER_W-1:0]                    crc_cover;
+    logic                                      crc_flit_valid;
+    logic [FLIT_W-1:0]                         crc_flit;
+    logic                                      dec_valid;
+    logic [FLIT_W-1:0]                         dec_flit;
+    logic [CODEWORDS-1:0]                      dec_corrected;
+    logic [CODEWORDS-1:0]                      dec_uncorrectable;
+    logic [CODEWORDS-1:0][SYMBOL_W-1:0]        dec_symbol;
+    logic [CODEWORDS-1:0][SYMBOL_W-1:0]        dec_lane;
+    logic [FEC_SEQ_W-1:0]                      local_ack;
+    logic                                      nak_valid;
+    nak_run_t                                  nak;
+    logic                                      nak_take;
+    fec_far_info_t                             far;
+
+    snz_link_tx_fec #(
+      .RETRY_DEPTH(RETRY_DEPTH)
+    ) u_link_tx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (link_up),
+      .i_retrain        (tx_retrain),
+      .i_replay_timeout (cfg.replay_timeout),
+      .i_pay_valid      (pay_valid),
+      .i_pay            (pay),
+      .o_pay_ready      (pay_ready),
+      .i_local_ack      (local_ack),
+      .i_nak_valid      (nak_valid),
+      .i_nak            (nak),
+      .o_nak_take       (nak_take),
+      .i_local_freed    (local_freed),
+      .i_far_valid      (far_valid),
+      .i_far            (far),
+      .i_tick           (tick),
+      .o_cover_valid    (crc_cover_valid),
+      .o_cover          (crc_cover),
+      .o_flit_valid     (crc_flit_valid),
+      .o_flit           (crc_flit),
+      .o_event          (tx_event),
+      .o_fec_event      (fec_tx_event)
+    );
+
+    snz_fec_enc u_fec_enc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cover_valid (crc_cover_valid),
+      .i_cover       (crc_cover),
+      .i_flit_valid  (crc_flit_valid),
+      .i_flit        (crc_flit),
+      .o_flit_valid  (tx_flit_valid),
+      .o_flit        (tx_flit)
+    );
+
+    snz_fec_dec #(
+      .SMALL(SMALL)
+    ) u_fec_dec (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (rx_flit_valid),
+      .i_flit          (rx_flit),
+      .o_valid         (dec_valid),
+      .o_flit          (dec_flit),
+      .o_corrected     (dec_corrected),
+      .o_uncorrectable (dec_uncorrectable),
+      .o_symbol        (dec_symbol),
+      .o_lane          (dec_lane)
+    );
+
+    snz_link_rx_fec #(
+      .RETRY_DEPTH(RETRY_DEPTH)
+    ) u_link_rx (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_link_up       (link_up),
+      .i_link_active   (link_active),
+      .i_retrain       (retrain),
+      .i_nak_timeout   (cfg.nak_timeout),
+      .i_bad_threshold (bad_threshold),
+      .i_flit_valid    (dec_valid),
+      .i_flit          (dec_flit),
+      .i_corrected     (dec_corrected),
+      .i_uncorrectable (dec_uncorrectable),
+      .i_lane          (dec_lane),
+      .o_acc_valid     (acc_valid),
+      .o_acc           (acc),
+      .o_local_ack     (local_ack),
+      .o_nak_valid     (nak_valid),
+      .o_nak           (nak),
+      .i_nak_take      (nak_take),
+      .o_far_valid     (far_valid),
+      .o_far           (far),
+      .o_event         (rx_event),
+      .o_fec_event     (fec_rx_event),
+      .o_synced        (rx_synced),
+      .o_bad_run       (rx_bad_run)
+    );
+
+    assign far_freed = far.freed;
+
+    // The symbol index is for the decoder's own checks
+    logic unused_symbol;
+    assign unused_symbol = ^dec_symbol;
+  end else begin : g_crc
+    logic [SEQ_W-1:0]                          local_ack;
+    logic                                      local_nak;
+    logic                                      local_nak_sent;
+    far_info_t                                 far;
+
+    snz_link_tx #(
+      .RETRY_DEPTH(RETRY_DEPTH)
+    ) u_link_tx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (link_up),
+      .i_retrain        (tx_retrain),
+      .i_replay_timeout (cfg.replay_timeout),
+      .i_pay_valid      (pay_valid),
+      .i_pay            (pay),
+      .o_pay_ready      (pay_ready),
+      .i_local_ack      (local_ack),
+      .i_local_nak      (local_nak),
+      .o_local_nak_sent (local_nak_sent),
+      .i_local_freed    (local_freed),
+      .i_far_valid      (far_valid),
+      .i_far            (far),
+      .i_tick           (tick),
+      .o_flit_valid     (tx_flit_valid),
+      .o_flit           (tx_flit),
+      .o_event          (tx_event)
+    );
+
+    snz_link_rx #(
+      .RETRY_DEPTH(RETRY_DEPTH)
+    ) u_link_rx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (link_up),
+      .i_link_active    (link_active),
+      .i_retrain        (retrain),
+      .i_nak_timeout    (cfg.nak_timeout),
+      .i_bad_threshold  (bad_threshold),
+      .i_flit_valid     (rx_flit_valid),
+      .i_flit           (rx_flit),
+      .o_acc_valid      (acc_valid),
+      .o_acc            (acc),
+      .o_local_ack      (local_ack),
+      .o_local_nak      (local_nak),
+      .i_local_nak_sent (local_nak_sent),
+      .o_far_valid      (far_valid),
+      .o_far            (far),
+      .o_event          (rx_event),
+      .o_synced         (rx_synced),
+      .o_bad_run        (rx_bad_run)
+    );
+
+    assign far_freed    = far.freed;
+    assign fec_tx_event = '0;
+    assign fec_rx_event = '0;
+  end
 
   // ---------------------------------------------------------------------------
   // Unpacker
@@ -401,7 +518,8 @@ module snz_d2d_top
     .PHYS_LANES  (PHYS_LANES),
     .SPARE_LANES (SPARE_LANES),
     .POOL_SLOTS  (POOL_SLOTS),
-    .SMALL       (SMALL)
+    .SMALL       (SMALL),
+    .FEC         (FEC)
   ) u_link_mgr (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -445,6 +563,8 @@ module snz_d2d_top
     .i_egr_event       (egr_event),
     .i_tx_event        (tx_event),
     .i_rx_event        (rx_event),
+    .i_fec_tx_event    (fec_tx_event),
+    .i_fec_rx_event    (fec_rx_event),
     .i_rx_synced       (rx_synced),
     .i_rx_bad_run      (rx_bad_run),
     .i_unp_fatal       (unp_fatal),
