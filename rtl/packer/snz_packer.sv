@@ -9,6 +9,7 @@ module snz_packer
   parameter int unsigned NUM_PORTS   = 4,
   parameter int unsigned QUEUE_SLOTS = 112,
   parameter int unsigned COUNT_W     = $clog2(QUEUE_SLOTS + 1),
+  parameter int unsigned SLOT_LIMIT  = PAYLOAD_SLOTS,
   localparam int unsigned VIEW_SLOTS = 2 * PAYLOAD_SLOTS,
   localparam int unsigned AVAIL_N    = 2 * PAYLOAD_SLOTS - 1 + MAX_GROUP_SLOTS
 ) (
@@ -43,13 +44,13 @@ module snz_packer
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned RUN_W = $clog2(PAYLOAD_SLOTS + 1);
   localparam int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1;
-  localparam int unsigned FULL = PAYLOAD_SLOTS;
+  localparam int unsigned FULL = SLOT_LIMIT;
 
   // ---------------------------------------------------------------------------
   // Run arithmetic on one-hot and thermometer codes
   // ---------------------------------------------------------------------------
-  // A run length or position is one-hot over 0..14, or a thermometer whose bit
-  // x means at least x. Sums saturate at 14, the full flit, so they stay
+  // A run length or position is one-hot over 0..FULL, or a thermometer whose
+  // bit x means at least x. Sums saturate at FULL, the full flit, so they stay
   // associative and a few two-input sums replace the serial walk over ports.
   function automatic logic [FULL:1] sum_th(logic [FULL:0] a, logic [FULL:1] b);
     logic [FULL:1] sum;
@@ -129,7 +130,7 @@ module snz_packer
   // ---------------------------------------------------------------------------
   logic                                        fire;
   logic                                        s1_valid_r;
-  slot_t    [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] s1_slots_r;
+  slot_t    [NUM_PORTS-1:0][         FULL-1:0] s1_slots_r;
   logic     [NUM_PORTS-1:0][           FULL:1] s1_pos_th_r;
   logic     [NUM_PORTS-1:0][           FULL:0] s1_len_onehot_r;
   logic     [       FULL:1]                    s1_count_th_r;
@@ -146,14 +147,14 @@ module snz_packer
   // ---------------------------------------------------------------------------
   logic     [NUM_PORTS-1:0][       CREDIT_N:1] credit;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] above;
-  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] stop;
-  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:1] stop_th;
+  logic     [NUM_PORTS-1:0][           FULL:0] stop;
+  logic     [NUM_PORTS-1:0][           FULL:1] stop_th;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] slot_end;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] group_end;
   logic     [NUM_PORTS-1:0]                    active;
   logic     [NUM_PORTS-1:0]                    done;
   logic     [NUM_PORTS-1:0][       TAKE_W-1:0] take;
-  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] take_onehot;
+  logic     [NUM_PORTS-1:0][           FULL:0] take_onehot;
 
   // ---------------------------------------------------------------------------
   // Queue heads past the take in flight
@@ -165,9 +166,9 @@ module snz_packer
   // so the control bits of the window see a light load. The inversion stops
   // synthesis from merging the two copies.
   logic     [NUM_PORTS-1:0][       TAKE_W-1:0] take_r;
-  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_r;
-  logic     [NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] flight_data_n_r;
-  slot_t    [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_slots;
+  logic     [NUM_PORTS-1:0][           FULL:0] flight_r;
+  logic     [NUM_PORTS-1:0][           FULL:0] flight_data_n_r;
+  slot_t    [NUM_PORTS-1:0][         FULL-1:0] head_slots;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_valid;
   logic     [NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] head_whole;
   logic     [NUM_PORTS-1:0]                    head_grp_valid;
@@ -180,7 +181,7 @@ module snz_packer
       group_end[p]      = '0;
       head_grp_valid[p] = 1'b0;
       head_grp_len[p]   = '0;
-      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+      for (int k = 0; k <= FULL; k++) begin
         if (flight_r[p][k]) begin
           head_grp_valid[p] |= i_q_grp_valid[p][k];
           head_grp_len[p] |= i_q_grp_len[p][k];
@@ -197,9 +198,9 @@ module snz_packer
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       head_slots[p] = '0;
-      for (int k = 0; k <= PAYLOAD_SLOTS; k++) begin
+      for (int k = 0; k <= FULL; k++) begin
         if (!flight_data_n_r[p][k]) begin
-          for (int j = 0; j < PAYLOAD_SLOTS; j++) begin
+          for (int j = 0; j < FULL; j++) begin
             head_slots[p][j] |= i_q_slots[p][k+j];
           end
         end
@@ -219,7 +220,7 @@ module snz_packer
       .i_far_valid  (i_far_valid),
       .i_far_freed  (i_far_freed[p]),
       .i_take       (take[p]),
-      .i_take_onehot(take_onehot[p]),
+      .i_take_onehot((PAYLOAD_SLOTS + 1)'(take_onehot[p])),
       .o_credit     (credit[p])
     );
 
@@ -231,14 +232,15 @@ module snz_packer
       .i_fresh      (port_fresh_r[p]),
       .i_active     (active[p]),
       .i_done       (done[p]),
-      .i_stop       (stop[p]),
+      .i_stop       ((PAYLOAD_SLOTS + 1)'(stop[p])),
       .i_take       (take[p]),
-      .i_take_onehot(take_onehot[p]),
+      .i_take_onehot((PAYLOAD_SLOTS + 1)'(take_onehot[p])),
       .o_above      (above[p])
     );
 
     snz_packer_table #(
-      .CREDIT_N(CREDIT_N)
+      .CREDIT_N  (CREDIT_N),
+      .SLOT_LIMIT(SLOT_LIMIT)
     ) u_table (
       .i_group_end(group_end[p]),
       .i_valid    (head_valid[p]),
@@ -259,7 +261,7 @@ module snz_packer
   // ---------------------------------------------------------------------------
   // Ports are served in round-robin order from the current port. A port starts
   // where the runs of the ports ahead of it end, so its position is the sum of
-  // their limits, and it is reached only while that sum is below 14.
+  // their limits, and it is reached only while that sum is below FULL.
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][FULL:0] ahead_onehot;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][FULL:1] ahead_th;
   logic [NUM_PORTS-1:0][       FULL:1]         pos_th;
@@ -342,8 +344,8 @@ module snz_packer
     for (int p = 0; p < NUM_PORTS; p++) begin
       stop_count[p]    = TAKE_W'(onehot_count(stop[p]));
       rest_count[p]    = TAKE_W'(onehot_count(rest_onehot[p]));
-      stop_in_group[p] = |(stop[p] & {~slot_end[p], in_group_r[p]});
-      rest_in_group[p] = |(rest_onehot[p] & {~slot_end[p], in_group_r[p]});
+      stop_in_group[p] = |(stop[p] & {~slot_end[p][FULL-1:0], in_group_r[p]});
+      rest_in_group[p] = |(rest_onehot[p] & {~slot_end[p][FULL-1:0], in_group_r[p]});
 
       if (!active[p]) begin
         take[p]         = '0;
@@ -388,8 +390,8 @@ module snz_packer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_active) begin
       take_r          <= '0;
-      flight_r        <= {NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
-      flight_data_n_r <= ~{NUM_PORTS{(PAYLOAD_SLOTS + 1)'(1)}};
+      flight_r        <= {NUM_PORTS{(FULL + 1)'(1)}};
+      flight_data_n_r <= ~{NUM_PORTS{(FULL + 1)'(1)}};
     end else begin
       take_r          <= take;
       flight_r        <= take_onehot;
@@ -439,8 +441,9 @@ module snz_packer
   // Crossbar stage
   // ---------------------------------------------------------------------------
   snz_packer_xbar #(
-    .NUM_PORTS(NUM_PORTS),
-    .RUN_W    (RUN_W)
+    .NUM_PORTS (NUM_PORTS),
+    .RUN_W     (RUN_W),
+    .SLOT_LIMIT(SLOT_LIMIT)
   ) u_xbar (
     .i_slots         (s1_slots_r),
     .i_run_pos_th    (s1_pos_th_r),
@@ -513,8 +516,28 @@ module snz_packer
     return ok;
   endfunction
 
+  function automatic int unsigned take_total(logic [NUM_PORTS-1:0][TAKE_W-1:0] takes);
+    int unsigned total;
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      total += int'(takes[p]);
+    end
+    return total;
+  endfunction
+
+  function automatic logic past_limit_zero(slot_map_t [PAYLOAD_SLOTS-1:0] map,
+                                           logic [PAYLOAD_SLOTS-1:0][SLOT_W-1:0] slots);
+    logic zero;
+    zero = 1'b1;
+    for (int i = SLOT_LIMIT; i < PAYLOAD_SLOTS; i++) begin
+      zero &= (map[i] == '0) && (slots[i] == '0);
+    end
+    return zero;
+  endfunction
+
   initial begin
     snz_ports_power_of_two_a : assert ((NUM_PORTS == 2) || (NUM_PORTS == 4));
+    snz_slot_limit_range_a : assert ((SLOT_LIMIT >= 1) && (SLOT_LIMIT <= PAYLOAD_SLOTS));
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_sva
@@ -534,7 +557,7 @@ module snz_packer
     snz_take_encoded_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (take[p] == TAKE_W'(onehot_count(take_onehot[p])))
-          && (in_group_nxt[p] == |(take_onehot[p] & {~slot_end[p], in_group_r[p]})));
+          && (in_group_nxt[p] == |(take_onehot[p] & {~slot_end[p][FULL-1:0], in_group_r[p]})));
 
     snz_take_within_flit_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_take[p] <= TAKE_W'(PAYLOAD_SLOTS));
@@ -578,6 +601,14 @@ module snz_packer
   snz_slot_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pay_valid |-> ((o_pay.slot_count != '0) && (o_pay.slot_count <= SLOT_CNT_W'(PAYLOAD_SLOTS))));
+
+  snz_takes_within_limit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_total(take) <= SLOT_LIMIT);
+
+  snz_slot_limit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pay_valid |-> (o_pay.slot_count <= SLOT_CNT_W'(SLOT_LIMIT))
+        && past_limit_zero(o_pay.slot_map, o_pay.slots));
 
   snz_runs_contiguous_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pay_valid |-> runs_contiguous(

@@ -6,7 +6,8 @@
 module snz_packer_table
   import snz_pkg::*;
 #(
-  parameter int unsigned CREDIT_N = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1
+  parameter int unsigned CREDIT_N   = MAX_GROUP_SLOTS + PAYLOAD_SLOTS - 1,
+  parameter int unsigned SLOT_LIMIT = PAYLOAD_SLOTS
 ) (
   // Queue head past the take in flight
   input logic [PAYLOAD_SLOTS-1:0] i_group_end,
@@ -21,8 +22,8 @@ module snz_packer_table
   input logic                     i_in_group,
 
   // Run limit and group ends in the window
-  output logic [  PAYLOAD_SLOTS:0] o_stop,
-  output logic [  PAYLOAD_SLOTS:1] o_stop_th,
+  output logic [     SLOT_LIMIT:0] o_stop,
+  output logic [     SLOT_LIMIT:1] o_stop_th,
   output logic [PAYLOAD_SLOTS-1:0] o_slot_end
 );
 
@@ -98,10 +99,12 @@ module snz_packer_table
   // ---------------------------------------------------------------------------
   // The run reaches slot k-1 when that slot is queued, every group started
   // before it had deficit left at its start, and the group holding it is whole
-  // and has credit. The rest of a started group always goes.
+  // and has credit. The rest of a started group always goes. The limit stops
+  // at SLOT_LIMIT, and the window stays 14 slots wide, so a group that ends
+  // just past a shorter flit is still known to be whole.
   logic [PAYLOAD_SLOTS-1:0] spent_start;
-  logic [  PAYLOAD_SLOTS:1] deficit_clear;
-  logic [  PAYLOAD_SLOTS:1] clear;
+  logic [     SLOT_LIMIT:1] deficit_clear;
+  logic [     SLOT_LIMIT:1] clear;
 
   always_comb begin
     for (int e = 0; e < PAYLOAD_SLOTS - 1; e++) begin
@@ -109,16 +112,16 @@ module snz_packer_table
     end
     spent_start[PAYLOAD_SLOTS-1] = 1'b0;
 
-    for (int k = 1; k <= PAYLOAD_SLOTS; k++) begin
+    for (int k = 1; k <= SLOT_LIMIT; k++) begin
       deficit_clear[k] = (i_deficit[0] || i_in_group)
                          && !(|(spent_start & PAYLOAD_SLOTS'((1 << (k - 1)) - 1)));
       clear[k] = slot_valid[k-1] && deficit_clear[k]
                  && (end_ahead[k-1] ? credit_ahead[k-1] : open_ok);
     end
 
-    o_stop[0]             = !clear[1];
-    o_stop[PAYLOAD_SLOTS] = clear[PAYLOAD_SLOTS];
-    for (int k = 1; k < PAYLOAD_SLOTS; k++) begin
+    o_stop[0]          = !clear[1];
+    o_stop[SLOT_LIMIT] = clear[SLOT_LIMIT];
+    for (int k = 1; k < SLOT_LIMIT; k++) begin
       o_stop[k] = clear[k] && !clear[k+1];
     end
   end

@@ -6,34 +6,35 @@
 module snz_packer_xbar
   import snz_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 4,
-  parameter int unsigned RUN_W     = $clog2(PAYLOAD_SLOTS + 1)
+  parameter int unsigned NUM_PORTS  = 4,
+  parameter int unsigned RUN_W      = $clog2(PAYLOAD_SLOTS + 1),
+  parameter int unsigned SLOT_LIMIT = PAYLOAD_SLOTS
 ) (
-  input  slot_t    [  NUM_PORTS-1:0][PAYLOAD_SLOTS-1:0] i_slots,
-  input  logic     [  NUM_PORTS-1:0][  PAYLOAD_SLOTS:1] i_run_pos_th,
-  input  logic     [  NUM_PORTS-1:0][  PAYLOAD_SLOTS:0] i_run_len_onehot,
-  input  logic     [PAYLOAD_SLOTS:1]                    i_slot_count_th,
-  output payload_t                                      o_pay
+  input  slot_t    [NUM_PORTS-1:0][SLOT_LIMIT-1:0] i_slots,
+  input  logic     [NUM_PORTS-1:0][  SLOT_LIMIT:1] i_run_pos_th,
+  input  logic     [NUM_PORTS-1:0][  SLOT_LIMIT:0] i_run_len_onehot,
+  input  logic     [ SLOT_LIMIT:1]                 i_slot_count_th,
+  output payload_t                                 o_pay
 );
 
-  localparam int unsigned OFFSET_W = $clog2(PAYLOAD_SLOTS);
+  localparam int unsigned OFFSET_W = $clog2(SLOT_LIMIT);
 
   // ---------------------------------------------------------------------------
   // Binary positions and lengths
   // ---------------------------------------------------------------------------
-  function automatic logic [RUN_W-1:0] th_count(logic [PAYLOAD_SLOTS:1] th);
+  function automatic logic [RUN_W-1:0] th_count(logic [SLOT_LIMIT:1] th);
     logic [RUN_W-1:0] count;
-    count = th[PAYLOAD_SLOTS] ? RUN_W'(PAYLOAD_SLOTS) : '0;
-    for (int x = 1; x < PAYLOAD_SLOTS; x++) begin
+    count = th[SLOT_LIMIT] ? RUN_W'(SLOT_LIMIT) : '0;
+    for (int x = 1; x < SLOT_LIMIT; x++) begin
       count |= (th[x] && !th[x+1]) ? RUN_W'(x) : '0;
     end
     return count;
   endfunction
 
-  function automatic logic [RUN_W-1:0] onehot_count(logic [PAYLOAD_SLOTS:0] onehot);
+  function automatic logic [RUN_W-1:0] onehot_count(logic [SLOT_LIMIT:0] onehot);
     logic [RUN_W-1:0] count;
     count = '0;
-    for (int x = 1; x <= PAYLOAD_SLOTS; x++) begin
+    for (int x = 1; x <= SLOT_LIMIT; x++) begin
       count |= onehot[x] ? RUN_W'(x) : '0;
     end
     return count;
@@ -52,11 +53,12 @@ module snz_packer_xbar
   // ---------------------------------------------------------------------------
   // One source per payload slot
   // ---------------------------------------------------------------------------
-  // Runs never overlap, so the port terms are simply ORed.
+  // Runs never overlap, so the port terms are simply ORed. Payload slots
+  // from SLOT_LIMIT on are never driven and stay zero.
   always_comb begin
     o_pay            = '0;
     o_pay.slot_count = SLOT_CNT_W'(th_count(i_slot_count_th));
-    for (int i = 0; i < PAYLOAD_SLOTS; i++) begin
+    for (int i = 0; i < SLOT_LIMIT; i++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic             hit;
         logic [RUN_W-1:0] offset;
