@@ -73,7 +73,8 @@ elab-%:
 test: test-unit test-top
 	@scripts/summarize.sh $(BUILD)/results
 
-test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b))) unit-cxs_ingress-nocheck
+test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b))) unit-cxs_ingress-nocheck \
+  unit-packer-fec
 
 unit-%:
 	@mkdir -p $(BUILD)/results

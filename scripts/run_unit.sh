@@ -13,8 +13,10 @@ out=$3
 small=0
 extra=()
 [[ $build == small ]] && small=1
-# The ingress also runs with its parity checks switched off
+# The ingress also runs with its parity checks switched off, and the packer
+# with the payload slot limit of FEC mode in the large build
 [[ $build == nocheck ]] && extra=(-GCHECK=0)
+[[ $build == fec ]] && extra=(-GSLOT_LIMIT=13)
 
 # Line and branch counts when asked
 coverage=()

@@ -7,7 +7,8 @@ module tb_packer;
   import snz_pkg::*;
   import tb_packer_pkg::*;
 
-  parameter bit SMALL = 1'b0;
+  parameter bit          SMALL      = 1'b0;
+  parameter int unsigned SLOT_LIMIT = PAYLOAD_SLOTS;
 
   localparam int unsigned NUM_PORTS   = cfg_num_ports(SMALL);
   localparam int unsigned QUEUE_SLOTS = cfg_queue_slots(SMALL);
@@ -42,7 +43,8 @@ module tb_packer;
 
   snz_packer #(
     .NUM_PORTS   (NUM_PORTS),
-    .QUEUE_SLOTS (QUEUE_SLOTS)
+    .QUEUE_SLOTS (QUEUE_SLOTS),
+    .SLOT_LIMIT  (SLOT_LIMIT)
   ) dut (
     .i_clk         (clk),
     .i_rst_n       (rst_n),
@@ -185,12 +187,13 @@ module tb_packer;
 
   initial begin
     scenario_cfg cfg;
-    env     = new(NUM_PORTS, QUEUE_SLOTS, BEATS);
+    env     = new(NUM_PORTS, QUEUE_SLOTS, BEATS, SLOT_LIMIT);
     passed  = 0;
     failed  = 0;
     running = 1'b0;
     rst_n   = 1'b0;
-    $display("tb_packer: %s build, %0d ports", SMALL ? "small" : "large", NUM_PORTS);
+    $display("tb_packer: %s build, %0d ports, %0d payload slots per flit",
+             SMALL ? "small" : "large", NUM_PORTS, SLOT_LIMIT);
 
     // Idle-link latency of one slot
     cfg           = saturated("latency", 1, 1, 1, 1);

@@ -189,6 +189,7 @@ package tb_packer_pkg;
     int unsigned  num_ports;
     int unsigned  queue_slots;
     int unsigned  beats;
+    int unsigned  slot_limit;
     scenario_cfg  cfg;
     port_model    ports[MAX_STREAMS];
     far_model     far[MAX_STREAMS];
@@ -230,10 +231,12 @@ package tb_packer_pkg;
     int           probe_cycle;
     int           probe_latency;
 
-    function new(int unsigned num_ports_in, int unsigned queue_slots_in, int unsigned beats_in);
+    function new(int unsigned num_ports_in, int unsigned queue_slots_in, int unsigned beats_in,
+                 int unsigned slot_limit_in);
       num_ports   = num_ports_in;
       queue_slots = queue_slots_in;
       beats       = beats_in;
+      slot_limit  = slot_limit_in;
       for (int p = 0; p < MAX_STREAMS; p++) begin
         ports[p] = new(p, queue_slots);
         far[p]   = new();
@@ -288,14 +291,21 @@ package tb_packer_pkg;
     // Takes sampled at the clock edge. A take leaves the packer one clock
     // after it was chosen, so it is checked against the view of that clock:
     // the count then, less the take then in flight. A take that meets the
-    // first clock of a link down is dropped with the queue.
+    // first clock of a link down is dropped with the queue. The takes of one
+    // clock fill one flit, so together they stay within the slot limit.
     function void check_takes(int unsigned take[MAX_STREAMS], int unsigned count_seen[MAX_STREAMS]);
+      int unsigned take_sum;
+      take_sum = 0;
+      for (int p = 0; p < num_ports; p++) take_sum += take[p];
+      if (take_sum > slot_limit) begin
+        error($sformatf("takes of %0d slots in one clock, limit %0d", take_sum, slot_limit));
+      end
       for (int p = 0; p < num_ports; p++) begin
         int unsigned seen;
         seen = count_prev[p] - take_prev[p];
         if (take[p] != 0) begin
           if (!link_prev) error($sformatf("port %0d take %0d chosen with the link inactive", p, take[p]));
-          if (take[p] > PAYLOAD_SLOTS) error($sformatf("port %0d take %0d above 14", p, take[p]));
+          if (take[p] > slot_limit) error($sformatf("port %0d take %0d above %0d", p, take[p], slot_limit));
         end
         if ((take[p] != 0) && link_active) begin
           if (take[p] > count_seen[p]) begin
@@ -341,8 +351,8 @@ package tb_packer_pkg;
       last_stream = -1;
       foreach (seen[s]) seen[s] = 1'b0;
       data_flits++;
-      if ((count < 1) || (count > PAYLOAD_SLOTS)) begin
-        error($sformatf("slot count %0d", count));
+      if ((count < 1) || (count > int'(slot_limit))) begin
+        error($sformatf("slot count %0d, limit %0d", count, slot_limit));
         return;
       end
       for (int i = count; i < PAYLOAD_SLOTS; i++) begin
@@ -382,7 +392,7 @@ package tb_packer_pkg;
           error($sformatf("stream %0d far pool overrun", s));
         end
       end
-      if (measuring() && (count == PAYLOAD_SLOTS)) full_flits++;
+      if (measuring() && (count == int'(slot_limit))) full_flits++;
     endfunction
 
     function void link_down();
