@@ -19,6 +19,13 @@ BUILDS     := large small
 SMALL_large := 0
 SMALL_small := 1
 
+# FEC builds are linted and elaborated beside the released builds
+FEC_BUILDS := large_fec small_fec
+SMALL_large_fec := 0
+SMALL_small_fec := 1
+FEC_large_fec   := 1
+FEC_small_fec   := 1
+
 VLINT      := rtl/lint/waivers.vlt
 
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link fec selftest
@@ -31,15 +38,16 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS) $(FEC_BUILDS))
 
 # Verible format of every RTL file, with the settings in rtl/lint
 format-check:
 	VERIBLE_FORMAT=$(VERIBLE) scripts/check_format.sh
 
 lint-%: format-check lint-fec
-	$(VERILATOR) --lint-only -Wall $(VLINT) -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*)
-	$(SLANG) --quiet -f $(RTL_F) --top $(TOP) -G SMALL=$(SMALL_$*)
+	$(VERILATOR) --lint-only -Wall $(VLINT) -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*) \
+	  $(if $(FEC_$*),-GFEC=$(FEC_$*))
+	$(SLANG) --quiet -f $(RTL_F) --top $(TOP) -G SMALL=$(SMALL_$*) $(if $(FEC_$*),-G FEC=$(FEC_$*))
 
 # The FEC units are not instantiated by the top level yet, so they are linted
 # as tops of their own
@@ -56,16 +64,18 @@ lint-fec: format-check
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(FEC_BUILDS))
 
 # Yosys checks each distinct module for latches, conflicting or missing
 # drivers and loops. Verilator orders the whole design and fails on a loop
 # that crosses module ports.
 elab-%:
 	@mkdir -p $(BUILD)/elab/$*
-	ELAB_DIR=$(BUILD)/elab/$* SMALL=$(SMALL_$*) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
+	ELAB_DIR=$(BUILD)/elab/$* SMALL=$(SMALL_$*) FEC=$(or $(FEC_$*),0) TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
 	$(VERILATOR) --cc --timing -Wno-fatal -Wno-lint -Wno-style -Werror-UNOPTFLAT -Werror-ALWCOMBORDER \
-	  -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*) -j $(JOBS) -Mdir $(BUILD)/elab/$*/loops
+	  -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*) $(if $(FEC_$*),-GFEC=$(FEC_$*)) \
+	  -j $(JOBS) -Mdir $(BUILD)/elab/$*/loops
 
 # -----------------------------------------------------------------------------
 # Tests

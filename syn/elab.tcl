@@ -6,18 +6,24 @@
 set small $::env(SMALL)
 set work  $::env(ELAB_DIR)
 
+# FEC builds pass FEC=1, and the released builds leave the parameter alone
+set fec_params {}
+if {[info exists ::env(FEC)] && $::env(FEC) ne "0"} {
+  set fec_params [list -G FEC=$::env(FEC)]
+}
+
 # -----------------------------------------------------------------------------
 # Read and elaborate
 # -----------------------------------------------------------------------------
 # The macro models stand in for the ASAP7 macros and are kept as black
 # boxes. The hierarchy is kept, so every module is checked on its own.
-set models [glob syn/models/fakeram7_*.sv]
+set models [glob syn/models/fakeram7_*.sv syn/models/fakeregfile_*.sv]
 set boxes {}
 foreach model $models {
   lappend boxes --blackboxed-module [file rootname [file tail $model]]
 }
-yosys read_slang -f rtl/snz_d2d.f {*}$models --top snz_d2d_top -G SMALL=$small -D SYNTHESIS \
-  --keep-hierarchy {*}$boxes
+yosys read_slang -f rtl/snz_d2d.f {*}$models --top snz_d2d_top -G SMALL=$small {*}$fec_params \
+  -D SYNTHESIS --keep-hierarchy {*}$boxes
 yosys hierarchy -check -top snz_d2d_top
 yosys proc
 yosys opt_clean
