@@ -101,6 +101,13 @@ The missing features and tests are listed below.
        unconnected, so the bad-flit run is checked at the top level only.
    * - Top-level register tests
      - The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
+   * - Lint and elaboration of the FEC builds
+     - ``make lint`` and ``make elab`` run the FEC builds, and their targets
+       (``lint-large_fec``, ``lint-small_fec``, ``elab-large_fec`` and
+       ``elab-small_fec``) fail until the top level has the ``FEC``
+       parameter, because Verilator stops on a parameter that the design
+       lacks. slang alone accepts the unknown parameter without a message.
+       CI does not run these targets yet.
    * - FEC mode
      - FEC mode is specified in section 13 and not yet built. Its encoder
        and decoder units exist with their unit testbench (section 12.5.2)

@@ -927,10 +927,11 @@ Each step uses it as follows:
 Step                       Parallel work
 =========================  ==================================================================
 ``make lint``              One Verible format check of every RTL file (section 12.6.1), then one
-                           Verilator and one slang run per build.
-``make elab``              One Yosys run per build. The hierarchy is kept, and each distinct
-                           module netlist is checked once (identical instances, such as the
-                           four receive streams of the large build, share one check). A
+                           Verilator and one slang run per build, the two FEC builds included.
+``make elab``              One Yosys run per build, the two FEC builds included. The hierarchy
+                           is kept, and each distinct module netlist is checked once
+                           (identical instances, such as the four receive streams of the large
+                           build, share one check). A
                            Verilator run of the RTL alone then fails on a combinational loop
                            across module ports (``UNOPTFLAT``), which the per-module checks
                            cannot see.
@@ -949,6 +950,12 @@ Step                       Parallel work
                            the product's own top or unit build, so a one-line change
                            recompiles only the few C++ files that it touches.
 =========================  ==================================================================
+
+The FEC builds are linted and elaborated by ``lint-large_fec``,
+``lint-small_fec``, ``elab-large_fec`` and ``elab-small_fec``, which pass
+``FEC=1`` to the top level (``-GFEC=1`` to Verilator, ``-G FEC=1`` to slang
+and ``FEC=1`` to ``syn/elab.tcl``). CI names the targets of the released
+builds, so it does not run them.
 
 The elaboration checks were shown to fail on planted faults in a scratch
 copy of the RTL of the small build: a latch (``always_latch``), a loop inside

@@ -17,9 +17,9 @@ that the ingress presents, the credit thermometer of the stream and the deficit
 thermometer of the port. It is the number of slots that the port could send from
 its queue head in this flit, and it is given both one-hot and as a thermometer.
 The network then adds the limits of the ports ahead of each port in round-robin
-order. Sums saturate at 14, so they are associative, and each port position is
-formed by two levels of one-hot by thermometer sums instead of a walk over the
-ports. No adder lies between the queue head and the takes. Credit and deficit are
+order. Sums saturate at the slots of a flit, so they are associative, and
+each port position is formed by two levels of one-hot by thermometer sums
+instead of a walk over the ports. No adder lies between the queue head and the takes. Credit and deficit are
 each kept as a base minus the take of the last clock, so the take only lands in
 registers, and every base carries its own thermometer. The turn state is also
 kept decoded per port. Whether each port starts a fresh turn, and which ports
@@ -38,11 +38,21 @@ take in flight, selected by a one-hot copy (``flight_r``), so the selection
 sees exactly the queue that the take will leave behind. The slot data, which
 goes only to the selection stage, is shifted by an inverted copy
 (``flight_data_n_r``), so the control bits of the view see a light load. A port can take on
-consecutive clocks, up to 14 slots in every clock.
+consecutive clocks, up to a whole flit in every clock.
 
 The selection stage holds the run positions and the slot count as
 thermometers and the run lengths one-hot, as the position network forms them.
 The crossbar stage turns them into binary.
+
+The parameter ``SLOT_LIMIT`` sets the payload slots of a flit. It is 14 in
+CRC mode and 13 in FEC builds, where payload slot 13 is not used (section
+13.3.1). The position network then saturates at 13, the run limit of every
+port stops at 13 and the crossbar drives only payload slots 0 to 12, so slot
+13 and slot map entry 13 are zero. A flit of 13 slots is full, so the port
+whose run reaches it stays current, as at 14. Takes, credit and deficit
+count only the slots placed. The queue window stays 14 slots wide, so a group
+that ends in window slot 13 is still known to be whole. With the default of
+14 the logic is that of CRC mode.
 
 The unit is built from the modules below.
 
@@ -64,6 +74,28 @@ The unit is built from the modules below.
 
 7.2.2 Ports
 ===========
+
+The parameters are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Description
+   * - ``NUM_PORTS``
+     - 4
+     - 2
+     - Ingress ports and streams
+   * - ``QUEUE_SLOTS``
+     - 112
+     - 80
+     - Slots of each ingress queue
+   * - ``SLOT_LIMIT``
+     - 14 (13 with FEC)
+     - 14 (13 with FEC)
+     - Payload slots per flit, 1 to 14
 
 The ports are listed in the table below. Stream ``p`` enters at ingress port ``p``.
 
@@ -111,7 +143,7 @@ The ports are listed in the table below. Stream ``p`` enters at ingress port ``p
 7.2.3.1 Runs and turns
 ----------------------
 
-A flit holds at most one run per stream and at most 14 slots. The current port
+A flit holds at most one run per stream and at most ``SLOT_LIMIT`` slots. The current port
 is served first and every further port in round-robin order, so a port can
 appear only once per flit. A run always starts at the head of its queue and
 takes whole groups in order. A port is reached only when the runs of the ports
@@ -350,6 +382,13 @@ The concurrent assertions below are placed at the end of the modules.
      - The rest of a started group can always go, and it is whole in its queue
    * - ``snz_slot_count_a``
      - A valid payload holds 1 to 14 slots
+   * - ``snz_slot_limit_range_a``
+     - ``SLOT_LIMIT`` lies from 1 to 14
+   * - ``snz_takes_within_limit_a``
+     - The takes of all ports in one clock add up to at most ``SLOT_LIMIT``
+   * - ``snz_slot_limit_a``
+     - A valid payload holds at most ``SLOT_LIMIT`` slots, and its slots and
+       slot map entries from ``SLOT_LIMIT`` on are zero
    * - ``snz_runs_contiguous_a``
      - Each stream forms one contiguous run in a payload
    * - ``snz_pay_stable_a``
@@ -388,8 +427,8 @@ The concurrent assertions below are placed at the end of the modules.
 7.2.6 Verification
 ==================
 
-The unit testbench (``dv/unit/packer``, top module ``tb_packer``, parameter
-``SMALL``) models the ingress queues and the far receive pools itself. Its
+The unit testbench (``dv/unit/packer``, top module ``tb_packer``, parameters
+``SMALL`` and ``SLOT_LIMIT``) models the ingress queues and the far receive pools itself. Its
 queues pop the take on ``o_q_take`` at the end of the clock, as the ingress
 does, and present the 28-slot view, the count thermometer and the group length
 for every take in flight. Groups
@@ -398,14 +437,17 @@ and slots past the queue count are driven with random values. Its checks come
 from its own model: every take fits the queue that the packer saw in the clock
 it was chosen, less the take then in flight, every slot leaves exactly once and
 in order per port with its tags, no group is interleaved with another stream, a stream forms one run
-per flit, every group is whole in its queue when its first slot is taken, the
+per flit, the takes of one clock and the slot count stay within the slot limit, unused slots and
+their slot map entries are zero, every group is whole in its queue when its first slot is taken, the
 credit of every started group is within the pool, and a held payload is stable.
-It measures the fraction of flit cycles that carry a full flit (fill) and the
-slot share of every port. Fairness passes when every share is within 10 percent
+It measures the fraction of flit cycles that carry a full flit of
+``SLOT_LIMIT`` slots (fill) and the slot share of every port. Fairness passes when every share is within 10 percent
 (relative) of the port's quantum divided by the sum of the quanta.
 
-The testbench runs the scenarios below in each build. The small build raises
-``i_pay_ready`` only on every fourth clock.
+The testbench runs the scenarios below in each of three builds: large, small
+and ``fec``, which has the large parameters with ``SLOT_LIMIT`` 13 (``make
+unit-packer-fec``). The small build raises ``i_pay_ready`` only on every
+fourth clock.
 
 .. list-table::
    :header-rows: 1
@@ -482,7 +524,7 @@ the loop through both units is broken into two register-to-register paths.
 
 Whether a port's run reaches the end of the flit is the last result of the
 position network. The binary take and the next group flag are therefore formed
-for both outcomes, from 14 minus the port's position and from its run limit,
+for both outcomes, from ``SLOT_LIMIT`` minus the port's position and from its run limit,
 and the end-of-flit flag chooses between them. The one-hot take, which the
 flight, credit and deficit registers load, is chosen the same way.
 
@@ -492,7 +534,8 @@ Its worst paths start at the queue view inputs with their input budget and end
 in the ahead matrix of the turn state and in ``take_r``. The small build
 (``UNIT_PARAMS="NUM_PORTS 2 QUEUE_SLOTS 80"``) meets it with 141.9 ps, on the
 registered ``o_pay_valid`` against its output budget. The figures are given in
-the synthesis chapter.
+the synthesis chapter. The packer with ``SLOT_LIMIT`` 13 of the FEC builds has
+not been through ``make synth-unit``.
 
 7.2.8 Limits
 ============

@@ -90,8 +90,8 @@ one per core (`make test JOBS=2`).
 
 | Target | Function |
 |--------|----------|
-| `make lint` | Verible format check of every RTL file with `rtl/lint/verible_format.flags`, then Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt` |
-| `make elab` | Yosys elaboration of both builds, module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
+| `make lint` | Verible format check of every RTL file with `rtl/lint/verible_format.flags`, then Verilator `-Wall` and slang on both builds and both FEC builds (`lint-large_fec`, `lint-small_fec`), waivers in `rtl/lint/waivers.vlt` |
+| `make elab` | Yosys elaboration of both builds and both FEC builds (`elab-large_fec`, `elab-small_fec`), module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
 | `make test` | Unit tests, the testbench self-test and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
 | `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
