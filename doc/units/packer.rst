@@ -491,7 +491,8 @@ fourth clock.
        to 255), then set back
      - Shares within tolerance from clock 9,000
 
-The fill measured with seed 1 is given below.
+The fill measured with seed 1 is given below. The ``fec`` column comes from
+``make unit-packer-fec``, where a full flit holds 13 slots.
 
 .. list-table::
    :header-rows: 1
@@ -499,15 +500,19 @@ The fill measured with seed 1 is given below.
    * - Scenario
      - Large build
      - Small build
+     - ``fec`` build
    * - ``fill_64B``
      - 1.0000 (7,600 flit cycles)
      - 1.0000 (1,900 flit cycles)
+     - 1.0000 (7,600 flit cycles)
    * - ``fill_4_512B``
      - 1.0000 (7,600 flit cycles)
      - 0.9963 (1,900 flit cycles)
+     - 1.0000 (7,600 flit cycles)
    * - ``long_groups``
      - 1.0000 (3,600 flit cycles)
      - 1.0000 (900 flit cycles)
+     - 1.0000 (3,600 flit cycles)
 
 7.2.7 Timing
 ============
