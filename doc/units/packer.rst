@@ -19,8 +19,8 @@ its queue head in this flit, and it is given both one-hot and as a thermometer.
 The network then adds the limits of the ports ahead of each port in round-robin
 order. Sums saturate at the slots of a flit, so they are associative, and
 each port position is formed by two levels of one-hot by thermometer sums
-instead of a walk over the ports. No adder lies between the queue head and the takes. Credit and deficit are
-each kept as a base minus the take of the last clock, so the take only lands in
+instead of a walk over the ports. No adder lies between the queue head and the
+takes. Credit and deficit are each kept as a base minus the take of the last clock, so the take only lands in
 registers, and every base carries its own thermometer. The turn state is also
 kept decoded per port. Whether each port starts a fresh turn, and which ports
 are ahead of it in round-robin order, are registered from the next turn state
@@ -143,8 +143,8 @@ The ports are listed in the table below. Stream ``p`` enters at ingress port ``p
 7.2.3.1 Runs and turns
 ----------------------
 
-A flit holds at most one run per stream and at most ``SLOT_LIMIT`` slots. The current port
-is served first and every further port in round-robin order, so a port can
+A flit holds at most one run per stream and at most ``SLOT_LIMIT`` slots. The
+current port is served first and every further port in round-robin order, so a port can
 appear only once per flit. A run always starts at the head of its queue and
 takes whole groups in order. A port is reached only when the runs of the ports
 ahead of it stopped at group boundaries with room left, and it then starts where
@@ -428,21 +428,22 @@ The concurrent assertions below are placed at the end of the modules.
 ==================
 
 The unit testbench (``dv/unit/packer``, top module ``tb_packer``, parameters
-``SMALL`` and ``SLOT_LIMIT``) models the ingress queues and the far receive pools itself. Its
-queues pop the take on ``o_q_take`` at the end of the clock, as the ingress
+``SMALL`` and ``SLOT_LIMIT``) models the ingress queues and the far receive
+pools itself. Its queues pop the take on ``o_q_take`` at the end of the clock, as the ingress
 does, and present the 28-slot view, the count thermometer and the group length
 for every take in flight. Groups
 carry their port, sequence number, group length and index in their slot data,
 and slots past the queue count are driven with random values. Its checks come
 from its own model: every take fits the queue that the packer saw in the clock
 it was chosen, less the take then in flight, every slot leaves exactly once and
-in order per port with its tags, no group is interleaved with another stream, a stream forms one run
-per flit, the takes of one clock and the slot count stay within the slot limit, unused slots and
-their slot map entries are zero, every group is whole in its queue when its first slot is taken, the
-credit of every started group is within the pool, and a held payload is stable.
-It measures the fraction of flit cycles that carry a full flit of
-``SLOT_LIMIT`` slots (fill) and the slot share of every port. Fairness passes when every share is within 10 percent
-(relative) of the port's quantum divided by the sum of the quanta.
+in order per port with its tags, no group is interleaved with another stream,
+a stream forms one run per flit, the takes of one clock and the slot count stay
+within ``SLOT_LIMIT``, unused slots and their slot map entries are zero, every
+group is whole in its queue when its first slot is taken, the credit of every
+started group is within the pool, and a held payload is stable. It measures
+the fraction of flit cycles that carry a full flit of ``SLOT_LIMIT`` slots
+(fill) and the slot share of every port. Fairness passes when every share is
+within 10 percent (relative) of the port's quantum divided by the sum of the quanta.
 
 The testbench runs the scenarios below in each of three builds: large, small
 and ``fec``, which has the large parameters with ``SLOT_LIMIT`` 13 (``make
@@ -529,8 +530,8 @@ the loop through both units is broken into two register-to-register paths.
 
 Whether a port's run reaches the end of the flit is the last result of the
 position network. The binary take and the next group flag are therefore formed
-for both outcomes, from ``SLOT_LIMIT`` minus the port's position and from its run limit,
-and the end-of-flit flag chooses between them. The one-hot take, which the
+for both outcomes, from ``SLOT_LIMIT`` minus the port's position and from its
+run limit, and the end-of-flit flag chooses between them. The one-hot take, which the
 flight, credit and deficit registers load, is chosen the same way.
 
 The unit alone (``make synth-unit UNIT=snz_packer``, large build, timed by a
