@@ -17,6 +17,8 @@ rtl/packer/snz_packer_deficit.sv
 rtl/packer/snz_packer_xbar.sv
 rtl/packer/snz_packer.sv
 rtl/link_tx/snz_link_tx.sv
+rtl/link_tx/snz_link_tx_fec_replay.sv
+rtl/link_tx/snz_link_tx_fec.sv
 rtl/link_rx/snz_link_rx.sv
 rtl/unpacker/snz_unpacker_stream.sv
 rtl/unpacker/snz_unpacker.sv
