@@ -122,6 +122,7 @@ module snz_link_tx_fec
   // Replay timer
   logic [TIMER_W-1:0]        timer_r;
   logic [TIMER_W-1:0]        timer_nxt;
+  logic [TIMER_W-1:0]        timer_count;
   logic                      timer_armed;
   logic                      timer_clear;
   logic                      timer_due_r;
@@ -310,16 +311,12 @@ module snz_link_tx_fec
   assign head_replay  = timer_expiry || run_queued_head || retrain_replay;
   assign timer_clear  = !timer_armed || far_ack_advance || head_replay;
 
-  always_comb begin
-    timer_nxt = timer_r;
-    if (timer_clear) begin
-      timer_nxt = '0;
-    end else if (timer_r != '1) begin
-      timer_nxt = timer_r + 1'b1;
-    end
-  end
+  assign timer_count = (timer_r != '1) ? (timer_r + 1'b1) : timer_r;
+  assign timer_nxt   = timer_clear ? '0 : timer_count;
 
-  assign timer_due_nxt = timer_nxt >= i_replay_timeout;
+  // The compare is made on the count alone, so a head replay found late in
+  // the clock only selects the result
+  assign timer_due_nxt = timer_clear ? (i_replay_timeout == '0) : (timer_count >= i_replay_timeout);
 
   // One timer replay stays due until its row is read, and is dropped when
   // nothing is outstanding by then
