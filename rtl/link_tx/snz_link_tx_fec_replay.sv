@@ -53,6 +53,34 @@ module snz_link_tx_fec_replay
     logic [FEC_SEQ_W-1:0] stop;
   } span_t;
 
+  // Next number of a run against the window, and whether it is the last
+  typedef struct packed {
+    logic                 live;
+    logic [FEC_SEQ_W-1:0] seq;
+    logic                 last;
+  } span_next_t;
+
+  // Acknowledges move u up to n while runs wait, and no new data flit is sent
+  // meanwhile, so the numbers left of a run are from max(first, u) to stop.
+  // The run is live while stop - u lies from 1 to k. Its next number is first
+  // while first - u is below k, and u once first is acknowledged.
+  function automatic span_next_t span_next(span_t span, logic [FEC_SEQ_W-1:0] oldest,
+                                           logic [FEC_SEQ_W-1:0] outstanding);
+    span_next_t           result;
+    logic [FEC_SEQ_W-1:0] ahead;
+    logic [FEC_SEQ_W-1:0] left;
+    logic [FEC_SEQ_W-1:0] length;
+    logic                 from_first;
+    ahead       = span.first - oldest;
+    left        = span.stop - oldest;
+    length      = span.stop - span.first;
+    from_first  = ahead < outstanding;
+    result.live = (left != '0) && (left <= outstanding);
+    result.seq  = from_first ? span.first : oldest;
+    result.last = from_first ? (length == SEQ_ONE) : (left == SEQ_ONE);
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -76,17 +104,18 @@ module snz_link_tx_fec_replay
   span_t                             clip;
   logic                              full;
 
-  // Head run
+  // Head run and the run behind it
   logic                              head_valid_r;
   logic                              head_valid_nxt;
   span_t                             head_r;
   span_t                             head_nxt;
-  logic [FEC_SEQ_W-1:0]              head_ahead;
-  logic [FEC_SEQ_W-1:0]              head_left;
-  logic [FEC_SEQ_W-1:0]              head_length;
-  logic                              head_from_first;
-  logic                              head_last;
-  logic                              head_done;
+  span_next_t                        head_next;
+  logic                              head_live;
+  logic                              second_valid;
+  span_next_t                        second_next;
+  logic                              second_live;
+  logic                              use_second;
+  logic                              take_last;
 
   // Shift queue behind the head run
   span_t [QUEUE_RUNS-1:0]            queue_r;
@@ -94,7 +123,9 @@ module snz_link_tx_fec_replay
   logic [QUEUE_CNT_W-1:0]            queue_count_r;
   logic [QUEUE_CNT_W-1:0]            queue_count_nxt;
   logic [QUEUE_CNT_W-1:0]            queue_kept;
-  logic                              queue_pop;
+  logic [1:0]                        runs_out;
+  logic [1:0]                        queue_out;
+  logic                              head_refill;
   logic                              head_load_clip;
   logic                              queue_push;
 
@@ -103,10 +134,10 @@ module snz_link_tx_fec_replay
   // ---------------------------------------------------------------------------
   // Received run
   // ---------------------------------------------------------------------------
-  // The run is clipped in the clock after it arrives, against the window as
-  // it stands after that arrival clock. The acknowledge of its own flit is
-  // then applied, and no number sent later can be in it, so the clipping of
-  // the arrival clock is kept. Runs that arrive in retrain are ignored.
+  // The run is clipped in the clock after it arrives, against the registered
+  // window, which by then holds the acknowledge of the run's own flit. A flit
+  // taken in the arrival clock cannot be in the run, so the result is the
+  // clipping of the arrival clock. Runs that arrive in retrain are ignored.
   assign in_valid_nxt = i_run_valid && active;
 
   always_ff @(posedge i_clk) begin
@@ -155,30 +186,46 @@ module snz_link_tx_fec_replay
   // ---------------------------------------------------------------------------
   // Head run against the window
   // ---------------------------------------------------------------------------
-  // Acknowledges move u up to n while runs wait, and no new data flit is sent
-  // meanwhile, so the numbers left of a run are from max(first, u) to stop.
-  // The run is live while stop - u lies from 1 to k. Its next number is first
-  // while first - u is below k, and u once first is acknowledged.
-  assign head_ahead      = head_r.first - i_oldest;
-  assign head_left       = head_r.stop - i_oldest;
-  assign head_length     = head_r.stop - head_r.first;
-  assign head_from_first = head_ahead < i_outstanding;
+  // The window is the registered one, so an acknowledge in the clock of the
+  // read itself is not seen. The run behind the head is checked beside it,
+  // and serves the read when the head is wholly acknowledged, so that a
+  // freed run leaves without costing a flit cycle.
+  assign head_next    = span_next(head_r, i_oldest, i_outstanding);
+  assign head_live    = head_valid_r && head_next.live;
+  assign second_valid = queue_count_r != '0;
+  assign second_next  = span_next(queue_r[0], i_oldest, i_outstanding);
+  assign second_live  = second_valid && second_next.live;
+  assign use_second   = head_valid_r && !head_live && second_live;
 
-  assign o_live    = head_valid_r && (head_left != '0) && (head_left <= i_outstanding);
-  assign o_seq     = head_from_first ? head_r.first : i_oldest;
-  assign head_last = head_from_first ? (head_length == SEQ_ONE) : (head_left == SEQ_ONE);
-  assign head_done = head_valid_r && (!o_live || (i_take && head_last));
+  assign o_live    = head_live || use_second;
+  assign o_seq     = head_live ? head_next.seq : second_next.seq;
+  assign take_last = head_live ? head_next.last : second_next.last;
 
   // ---------------------------------------------------------------------------
   // Queue update
   // ---------------------------------------------------------------------------
-  // The head run is refilled from the queue, or from the clipped run when the
-  // queue is empty. The clipped run otherwise enters the queue behind the
+  // Runs leaving in this clock: the head when it is freed or its last number
+  // is read, and the run behind it on the same terms when the head is freed.
+  always_comb begin
+    runs_out = 2'd0;
+    if (head_live) begin
+      runs_out = (i_take && take_last) ? 2'd1 : 2'd0;
+    end else if (head_valid_r) begin
+      runs_out = 2'd1;
+      if (second_valid && (!second_live || (i_take && take_last))) begin
+        runs_out = 2'd2;
+      end
+    end
+  end
+
+  // The head is refilled from the queue, or from the clipped run when the
+  // queue empties. The clipped run otherwise enters the queue behind the
   // runs that stay.
-  assign queue_pop      = head_done && (queue_count_r != '0);
-  assign head_load_clip = o_queued && (!head_valid_r || (head_done && (queue_count_r == '0)));
+  assign queue_out      = (32'(runs_out) > 32'(queue_count_r)) ? 2'(queue_count_r) : runs_out;
+  assign head_refill    = (runs_out != 2'd0) && (32'(queue_count_r) >= 32'(runs_out));
+  assign queue_kept     = queue_count_r - QUEUE_CNT_W'(queue_out);
+  assign head_load_clip = o_queued && (!head_valid_r || ((runs_out != 2'd0) && !head_refill));
   assign queue_push     = o_queued && !head_load_clip;
-  assign queue_kept     = queue_pop ? (queue_count_r - 1'b1) : queue_count_r;
 
   always_comb begin
     head_valid_nxt  = head_valid_r;
@@ -187,12 +234,12 @@ module snz_link_tx_fec_replay
     queue_count_nxt = queue_kept;
 
     // Head run
-    if (i_take && !head_last) begin
-      head_nxt.first = o_seq + 1'b1;
+    if (runs_out != 2'd0) begin
+      head_valid_nxt = head_refill;
+      head_nxt       = queue_r[runs_out-1'b1];
     end
-    if (head_done) begin
-      head_valid_nxt = queue_pop;
-      head_nxt       = queue_r[0];
+    if (i_take && !take_last) begin
+      head_nxt.first = o_seq + 1'b1;
     end
     if (head_load_clip) begin
       head_valid_nxt = 1'b1;
@@ -200,9 +247,12 @@ module snz_link_tx_fec_replay
     end
 
     // Shift queue
-    if (queue_pop) begin
-      for (int i = 0; i < QUEUE_RUNS - 1; i++) begin
+    for (int i = 0; i < QUEUE_RUNS; i++) begin
+      if (queue_out == 2'd1 && i + 1 < QUEUE_RUNS) begin
         queue_nxt[i] = queue_r[i+1];
+      end
+      if (queue_out == 2'd2 && i + 2 < QUEUE_RUNS) begin
+        queue_nxt[i] = queue_r[i+2];
       end
     end
     if (queue_push) begin
@@ -248,9 +298,11 @@ module snz_link_tx_fec_replay
   // verilog_format: off (Verible splits the calls in long assertions apart)
   logic [FEC_SEQ_W-1:0] clip_length;
   logic [FEC_SEQ_W-1:0] clip_ahead;
+  logic [FEC_SEQ_W-1:0] head_length;
 
   assign clip_length = clip.stop - clip.first;
   assign clip_ahead  = clip.first - i_oldest;
+  assign head_length = head_r.stop - head_r.first;
 
   snz_link_tx_fec_replay_queue_max_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
