@@ -2,6 +2,7 @@ rtl/common/snz_pkg.sv
 rtl/common/snz_crc32_table_pkg.sv
 rtl/common/snz_sync_bit.sv
 rtl/common/snz_ram_1p.sv
+rtl/common/snz_ram_2p.sv
 rtl/common/snz_crc32.sv
 rtl/fec/snz_fec_pkg.sv
 rtl/fec/snz_fec_enc.sv
@@ -18,6 +19,10 @@ rtl/packer/snz_packer_xbar.sv
 rtl/packer/snz_packer.sv
 rtl/link_tx/snz_link_tx.sv
 rtl/link_rx/snz_link_rx.sv
+rtl/link_rx/snz_link_rx_fec_pkg.sv
+rtl/link_rx/snz_link_rx_fec_search.sv
+rtl/link_rx/snz_link_rx_fec_window.sv
+rtl/link_rx/snz_link_rx_fec.sv
 rtl/unpacker/snz_unpacker_stream.sv
 rtl/unpacker/snz_unpacker.sv
 rtl/lane/snz_lane_pkg.sv

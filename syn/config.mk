@@ -37,9 +37,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
-# SRAM macros behind snz_ram_1p
+# SRAM macros behind snz_ram_1p and snz_ram_2p
 # -----------------------------------------------------------------------------
-SNZ_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
+SNZ_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 \
+             fakeregfile_128x64 fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(SNZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SNZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
