@@ -11,7 +11,7 @@ set work  $::env(ELAB_DIR)
 # -----------------------------------------------------------------------------
 # The macro models stand in for the ASAP7 macros and are kept as black
 # boxes. The hierarchy is kept, so every module is checked on its own.
-set models [glob syn/models/fakeram7_*.sv]
+set models [glob syn/models/fake*.sv]
 set boxes {}
 foreach model $models {
   lappend boxes --blackboxed-module [file rootname [file tail $model]]

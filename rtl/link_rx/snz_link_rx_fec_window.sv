@@ -60,6 +60,12 @@ module snz_link_rx_fec_window
   // Window state
   logic [FEC_SEQ_W-1:0]               expected_r;
   logic [FEC_SEQ_W-1:0]               expected_nxt;
+  logic [FEC_SEQ_W-1:0]               before_r;
+  logic [FEC_SEQ_W-1:0]               before_nxt;
+  logic [FEC_SEQ_W-1:0]               after_r;
+  logic [FEC_SEQ_W-1:0]               after_nxt;
+  logic [FEC_SEQ_W-1:0]               span_r;
+  logic [FEC_SEQ_W-1:0]               span_nxt;
   logic [FEC_SEQ_W-1:0]               shown_r;
   logic [FEC_SEQ_W-1:0]               shown_nxt;
   logic [RETRY_DEPTH-1:0]             held_r;
@@ -77,9 +83,11 @@ module snz_link_rx_fec_window
   logic                               advance;
 
   // Newly shown numbers
+  logic [FEC_SEQ_W-1:0]               distance_plus;
+  logic [FEC_SEQ_W-1:0]               distance_minus;
   logic [FEC_SEQ_W-1:0]               next_shown;
   logic [FEC_SEQ_W-1:0]               next_distance;
-  logic [FEC_SEQ_W-1:0]               shown_distance;
+  logic [FEC_SEQ_W-1:0]               next_span;
   logic                               newly_shown;
   nak_run_t                           found_run;
   logic                               found;
@@ -117,9 +125,13 @@ module snz_link_rx_fec_window
   assign expected_held  = held_r[expected_entry];
   assign seq_held       = held_r[seq_entry];
 
-  assign seq_distance = i_seq - expected_r;
-  assign seq_expected = seq_distance == '0;
-  assign seq_ahead    = !seq_expected && (seq_distance < WINDOW);
+  // Distances to e - 1, e and e + 1 are formed side by side, so every
+  // distance below takes one subtraction from the flit's number.
+  assign seq_distance   = i_seq - expected_r;
+  assign distance_plus  = i_seq - before_r;
+  assign distance_minus = i_seq - after_r;
+  assign seq_expected   = seq_distance == '0;
+  assign seq_ahead      = !seq_expected && (seq_distance < WINDOW);
 
   assign deliver_arriving = i_valid && i_data && seq_expected && !expected_held;
   assign o_deliver_held   = i_link_up && expected_held;
@@ -138,31 +150,43 @@ module snz_link_rx_fec_window
   // ---------------------------------------------------------------------------
   // Numbers from h up to the sender's next number are new. All of them but a
   // data flit's own number are missing and form one run.
-  assign next_shown     = i_seq + FEC_SEQ_W'(i_data);
-  assign next_distance  = next_shown - expected_r;
-  assign shown_distance = shown_r - expected_r;
-  assign newly_shown    = i_valid && (next_distance != '0) && (next_distance <= WINDOW)
-                       && (next_distance > shown_distance);
+  assign next_shown    = i_data ? i_seq + 1'b1 : i_seq;
+  assign next_distance = i_data ? distance_plus : seq_distance;
+  assign next_span     = i_data ? seq_distance : distance_minus;
+  assign newly_shown   = i_valid && (next_distance != '0) && (next_distance <= WINDOW)
+                      && (next_distance > span_r);
 
+  // A data flit's own number is N - 1, so the run is h to s - 1 for data
+  // flits and h to N - 1 for idle flits, both s - h long.
   assign found_run.first = shown_r;
-  assign found_run.count = next_distance - shown_distance - FEC_SEQ_W'(i_data);
+  assign found_run.count = i_seq - shown_r;
   assign found           = newly_shown && (found_run.count != '0);
   assign o_run_found     = found;
 
   // ---------------------------------------------------------------------------
   // Window state
   // ---------------------------------------------------------------------------
+  // h - e is kept beside h, and the decrement of each choice is formed before
+  // the choice.
   always_comb begin
     expected_nxt = expected_r;
+    before_nxt   = before_r;
+    after_nxt    = after_r;
     shown_nxt    = shown_r;
+    span_nxt     = span_r;
     held_nxt     = held_r;
 
     if (advance) begin
-      expected_nxt = expected_r + 1'b1;
+      expected_nxt = after_r;
+      before_nxt   = expected_r;
+      after_nxt    = after_r + 1'b1;
     end
 
     if (newly_shown) begin
       shown_nxt = next_shown;
+      span_nxt  = advance ? next_span : next_distance;
+    end else if (advance) begin
+      span_nxt = span_r - 1'b1;
     end
 
     if (o_write) begin
@@ -175,7 +199,10 @@ module snz_link_rx_fec_window
 
     if (!i_link_up) begin
       expected_nxt = SEQ_FIRST;
+      before_nxt   = SEQ_FIRST - 1'b1;
+      after_nxt    = SEQ_FIRST + 1'b1;
       shown_nxt    = SEQ_FIRST;
+      span_nxt     = '0;
       held_nxt     = '0;
     end
   end
@@ -183,11 +210,17 @@ module snz_link_rx_fec_window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       expected_r <= SEQ_FIRST;
+      before_r   <= SEQ_FIRST - 1'b1;
+      after_r    <= SEQ_FIRST + 1'b1;
       shown_r    <= SEQ_FIRST;
+      span_r     <= '0;
       held_r     <= '0;
     end else begin
       expected_r <= expected_nxt;
+      before_r   <= before_nxt;
+      after_r    <= after_nxt;
       shown_r    <= shown_nxt;
+      span_r     <= span_nxt;
       held_r     <= held_nxt;
     end
   end
@@ -195,7 +228,7 @@ module snz_link_rx_fec_window
   // ---------------------------------------------------------------------------
   // NAK timer
   // ---------------------------------------------------------------------------
-  assign expected_missing = (shown_r != expected_r) && !expected_held;
+  assign expected_missing = (span_r != '0) && !expected_held;
   assign timer_armed      = expected_missing && i_link_up && i_link_active && !i_retrain;
   assign timer_fire       = timer_armed && (timer_r >= i_nak_timeout);
 
@@ -228,7 +261,7 @@ module snz_link_rx_fec_window
     .i_cancel (search_cancel),
     .i_held   (held_r),
     .i_first  (expected_r),
-    .i_span   (shown_distance),
+    .i_span   (span_r),
     .o_valid  (timer_run_valid),
     .o_run    (timer_run)
   );
@@ -309,7 +342,7 @@ module snz_link_rx_fec_window
   always_comb begin
     for (int i = 0; i < RETRY_DEPTH; i++) begin
       held_outside[i] = held_r[i]
-                     && ((ADDR_W + 1)'(ADDR_W'(ADDR_W'(i) - expected_entry)) >= shown_distance[ADDR_W:0]);
+                     && ((ADDR_W + 1)'(ADDR_W'(ADDR_W'(i) - expected_entry)) >= span_r[ADDR_W:0]);
     end
   end
 
@@ -320,11 +353,20 @@ module snz_link_rx_fec_window
 
   snz_link_rx_fec_shown_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    shown_distance <= WINDOW);
+    span_r <= WINDOW);
+
+  snz_link_rx_fec_span_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (span_r == shown_r - expected_r) && (before_r == expected_r - 1'b1)
+    && (after_r == expected_r + 1'b1));
 
   snz_link_rx_fec_held_shown_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (held_r != '0) |-> (shown_r != expected_r));
+    (held_r != '0) |-> (span_r != '0));
+
+  snz_link_rx_fec_found_run_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    newly_shown |-> (found_run.count == next_shown - shown_r - FEC_SEQ_W'(i_data)));
 
   snz_link_rx_fec_advance_step_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
