@@ -59,6 +59,12 @@ module snz_link_rx_fec
 
   localparam logic [FEC_SEQ_W-1:0] ACK_NONE = '1;
 
+  // The small build's window is what tells its four-clock flit cycle apart
+  localparam bit IS_SMALL = RETRY_DEPTH == cfg_fec_retry_depth(1'b1);
+  localparam int unsigned FLIT_CLOCKS = cfg_beats(IS_SMALL);
+  localparam int unsigned PHASE_W = (FLIT_CLOCKS > 1) ? $clog2(FLIT_CLOCKS) : 1;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FLIT_CLOCKS - 1);
+
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -106,6 +112,9 @@ module snz_link_rx_fec
   logic                                synced_nxt;
 
   // Window
+  logic                                slot;
+  logic [PHASE_W-1:0]                  phase_r;
+  logic [PHASE_W-1:0]                  phase_nxt;
   logic                                deliver;
   logic                                deliver_held;
   logic                                duplicate;
@@ -255,6 +264,19 @@ module snz_link_rx_fec
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
+  // Held flits drain at one per flit cycle. The flit cycle follows the
+  // arriving flits and runs on alone while none arrive, as during a retrain.
+  assign slot      = crc_valid || (phase_r == PHASE_LAST);
+  assign phase_nxt = slot ? '0 : phase_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else begin
+      phase_r <= phase_nxt;
+    end
+  end
+
   snz_link_rx_fec_window #(
     .RETRY_DEPTH (RETRY_DEPTH),
     .ADDR_W      (ADDR_W)
@@ -265,6 +287,7 @@ module snz_link_rx_fec
     .i_link_active  (i_link_active),
     .i_retrain      (i_retrain),
     .i_nak_timeout  (i_nak_timeout),
+    .i_slot         (slot),
     .i_valid        (window_valid),
     .i_data         (is_data),
     .i_seq          (rx_seq),

@@ -18,6 +18,9 @@ module snz_link_rx_fec_window
   input  logic                        i_retrain,
   input  logic [15:0]                 i_nak_timeout,
 
+  // Flit cycle in which a held flit may be delivered
+  input  logic                        i_slot,
+
   // Good flit with a legal slot count, from the sequence stage
   input  logic                        i_valid,
   input  logic                        i_data,
@@ -134,7 +137,7 @@ module snz_link_rx_fec_window
   assign seq_ahead      = !seq_expected && (seq_distance < WINDOW);
 
   assign deliver_arriving = i_valid && i_data && seq_expected && !expected_held;
-  assign o_deliver_held   = i_link_up && expected_held;
+  assign o_deliver_held   = i_link_up && i_slot && expected_held;
   assign o_deliver        = deliver_arriving || o_deliver_held;
   assign o_write          = i_valid && i_data && seq_ahead && !seq_held;
   assign o_duplicate      = i_valid && i_data && (seq_held || (!seq_expected && !seq_ahead));
@@ -371,6 +374,10 @@ module snz_link_rx_fec_window
   snz_link_rx_fec_advance_step_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_link_up) |-> expected_r == $past(expected_r) + FEC_SEQ_W'($past(advance)));
+
+  snz_link_rx_fec_flit_slot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_slot);
 
   snz_link_rx_fec_one_delivery_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
