@@ -19,6 +19,9 @@
 #define SNZ_BUILD_SMALL_SHIFT                            0u
 #define SNZ_BUILD_SMALL_MASK                             0x00000001u
 
+#define SNZ_BUILD_FEC_SHIFT                              1u
+#define SNZ_BUILD_FEC_MASK                               0x00000002u
+
 #define SNZ_BUILD_PORTS_SHIFT                            4u
 #define SNZ_BUILD_PORTS_MASK                             0x000000F0u
 
@@ -141,6 +144,13 @@
 #define SNZ_BAD_FLIT_THRESHOLD_FLITS_SHIFT               0u
 #define SNZ_BAD_FLIT_THRESHOLD_FLITS_MASK                0x0000FFFFu
 
+/* LANE_CORRECTION_THRESHOLD: Lane correction threshold (FEC builds only) (RW) */
+#define SNZ_LANE_CORRECTION_THRESHOLD_OFFSET             0x048u
+#define SNZ_LANE_CORRECTION_THRESHOLD_RESET              0x00000100u
+
+#define SNZ_LANE_CORRECTION_THRESHOLD_SCORE_SHIFT        0u
+#define SNZ_LANE_CORRECTION_THRESHOLD_SCORE_MASK         0x0000FFFFu
+
 /* IRQ_STATUS: Interrupt status (W1C) */
 #define SNZ_IRQ_STATUS_OFFSET                            0x050u
 #define SNZ_IRQ_STATUS_RESET                             0x00000000u
@@ -170,6 +180,9 @@
 #define SNZ_IRQ_BAD_FLIT_RUN_SHIFT                       6u
 #define SNZ_IRQ_BAD_FLIT_RUN_MASK                        0x00000040u
 
+#define SNZ_IRQ_MODE_MISMATCH_SHIFT                      7u
+#define SNZ_IRQ_MODE_MISMATCH_MASK                       0x00000080u
+
 #define SNZ_IRQ_ING_QUARANTINE_SHIFT(n)                  (8u + 1u * (n))
 #define SNZ_IRQ_ING_QUARANTINE_MASK(n)                   (0x1u << SNZ_IRQ_ING_QUARANTINE_SHIFT(n))
 
@@ -184,6 +197,9 @@
 
 #define SNZ_IRQ_EGR_QUARANTINE_SHIFT(n)                  (24u + 1u * (n))
 #define SNZ_IRQ_EGR_QUARANTINE_MASK(n)                   (0x1u << SNZ_IRQ_EGR_QUARANTINE_SHIFT(n))
+
+#define SNZ_IRQ_LANE_CORRECTION_RUN_SHIFT                28u
+#define SNZ_IRQ_LANE_CORRECTION_RUN_MASK                 0x10000000u
 
 /* TX_FAIL_MAP: Failing-lane map applied to the transmitter (RO) */
 #define SNZ_TX_FAIL_MAP_OFFSET(n)                        (0x060u + 0x4u * (n))
@@ -249,6 +265,51 @@
 #define SNZ_BAD_FLIT_RUNS_RESET                          0x00000000u
 #define SNZ_BAD_FLIT_RUNS_MAX                            0xFFFFFFFFu
 
+/* CORRECTED_FLITS: Good flits with corrected symbols (FEC builds only) (WC) */
+#define SNZ_CORRECTED_FLITS_OFFSET                       0x128u
+#define SNZ_CORRECTED_FLITS_RESET                        0x00000000u
+#define SNZ_CORRECTED_FLITS_MAX                          0xFFFFFFFFu
+
+/* UNCORRECTABLE_FLITS: Flits with uncorrectable codewords (FEC builds only) (WC) */
+#define SNZ_UNCORRECTABLE_FLITS_OFFSET                   0x12Cu
+#define SNZ_UNCORRECTABLE_FLITS_RESET                    0x00000000u
+#define SNZ_UNCORRECTABLE_FLITS_MAX                      0xFFFFFFFFu
+
+/* BAD_AFTER_CORRECTION: Flits with a bad CRC after correction (FEC builds only) (WC) */
+#define SNZ_BAD_AFTER_CORRECTION_OFFSET                  0x130u
+#define SNZ_BAD_AFTER_CORRECTION_RESET                   0x00000000u
+#define SNZ_BAD_AFTER_CORRECTION_MAX                     0xFFFFFFFFu
+
+/* SELECTIVE_NAKS_SENT: NAK runs placed in an outgoing header (FEC builds only) (WC) */
+#define SNZ_SELECTIVE_NAKS_SENT_OFFSET                   0x134u
+#define SNZ_SELECTIVE_NAKS_SENT_RESET                    0x00000000u
+#define SNZ_SELECTIVE_NAKS_SENT_MAX                      0xFFFFFFFFu
+
+/* SELECTIVE_NAKS_RECEIVED: Good flits with NAK valid set (FEC builds only) (WC) */
+#define SNZ_SELECTIVE_NAKS_RECEIVED_OFFSET               0x138u
+#define SNZ_SELECTIVE_NAKS_RECEIVED_RESET                0x00000000u
+#define SNZ_SELECTIVE_NAKS_RECEIVED_MAX                  0xFFFFFFFFu
+
+/* NAKS_DROPPED: NAK runs dropped at a full replay queue (FEC builds only) (WC) */
+#define SNZ_NAKS_DROPPED_OFFSET                          0x13Cu
+#define SNZ_NAKS_DROPPED_RESET                           0x00000000u
+#define SNZ_NAKS_DROPPED_MAX                             0xFFFFFFFFu
+
+/* FLITS_REPLAYED: Replay flits sent (FEC builds only) (WC) */
+#define SNZ_FLITS_REPLAYED_OFFSET                        0x140u
+#define SNZ_FLITS_REPLAYED_RESET                         0x00000000u
+#define SNZ_FLITS_REPLAYED_MAX                           0xFFFFFFFFu
+
+/* MODE_MISMATCHES: HELLOs with the other mode in HANDSHAKE (FEC builds only) (WC) */
+#define SNZ_MODE_MISMATCHES_OFFSET                       0x144u
+#define SNZ_MODE_MISMATCHES_RESET                        0x00000000u
+#define SNZ_MODE_MISMATCHES_MAX                          0xFFFFFFFFu
+
+/* LANE_CORRECTION_RUNS: Lane correction runs reported (FEC builds only) (WC) */
+#define SNZ_LANE_CORRECTION_RUNS_OFFSET                  0x148u
+#define SNZ_LANE_CORRECTION_RUNS_RESET                   0x00000000u
+#define SNZ_LANE_CORRECTION_RUNS_MAX                     0xFFFFFFFFu
+
 /* ING_DROPPED: Packets dropped at ingress port p (WC) */
 #define SNZ_ING_DROPPED_OFFSET(n)                        (0x200u + 0x20u * (n))
 #define SNZ_ING_DROPPED_COUNT                            4u
@@ -298,5 +359,11 @@
 
 #define SNZ_LANE_ERRORS_COUNT_SHIFT(n)                   (0u + 8u * (n))
 #define SNZ_LANE_ERRORS_COUNT_MASK(n)                    (0xFFu << SNZ_LANE_ERRORS_COUNT_SHIFT(n))
+
+/* CORRECTED_SYMBOLS: Corrected symbols on logical lane n (FEC builds only) (WC) */
+#define SNZ_CORRECTED_SYMBOLS_OFFSET(n)                  (0x500u + 0x4u * (n))
+#define SNZ_CORRECTED_SYMBOLS_COUNT                      64u
+#define SNZ_CORRECTED_SYMBOLS_RESET                      0x00000000u
+#define SNZ_CORRECTED_SYMBOLS_MAX                        0xFFFFFFFFu
 
 #endif /* SNZ_D2D_REGS_H */

@@ -31,6 +31,8 @@ rtl/link_mgr/snz_link_pkg.sv
 rtl/link_mgr/snz_link_sideband.sv
 rtl/link_mgr/snz_link_fsm.sv
 rtl/link_mgr/snz_link_apb.sv
+rtl/link_mgr/snz_link_fec_regs.sv
 rtl/link_mgr/snz_link_regs.sv
+rtl/link_mgr/snz_link_lane_health.sv
 rtl/link_mgr/snz_link_mgr.sv
 rtl/top/snz_d2d_top.sv

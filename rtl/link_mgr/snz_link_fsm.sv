@@ -10,7 +10,8 @@ module snz_link_fsm
   parameter int unsigned NUM_PORTS   = 4,
   parameter int unsigned PHYS_LANES  = 68,
   parameter int unsigned SPARE_LANES = 4,
-  parameter int unsigned POOL_SLOTS  = 1024
+  parameter int unsigned POOL_SLOTS  = 1024,
+  parameter bit          FEC         = 1'b0
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
@@ -33,6 +34,7 @@ module snz_link_fsm
   input  logic                                 i_tx_take,
   input  logic                                 i_rx_valid,
   input  sb_msg_t                              i_rx_msg,
+  output logic                                 o_mode_mismatch,
 
   // Lane unit
   output lane_mode_e                           o_tx_mode,
@@ -179,6 +181,7 @@ module snz_link_fsm
     o_tx_msg.flags.done  = my_done;
     o_tx_msg.flags.full  = full_r;
     o_tx_msg.flags.round = round_r;
+    o_tx_msg.flags.fec   = FEC;
     o_tx_msg.tag         = my_tag_r;
     o_tx_msg.echo        = far_tag_valid_r ? far_tag_r : 8'h00;
     o_tx_msg.ack         = 8'(far_level_r);
@@ -199,6 +202,7 @@ module snz_link_fsm
   logic [LEVEL_W-1:0] rx_ack;
   logic               up_state;
   logic               train_state;
+  logic               mode_mismatch;
 
   assign rx_level    = msg_level(i_rx_msg.kind, i_rx_msg.flags.done);
   assign rx_ack      = i_rx_msg.ack[LEVEL_W-1:0];
@@ -219,6 +223,9 @@ module snz_link_fsm
   // A handshake while up, or one with a new tag during training, means the
   // far adapter started over.
   assign far_restart = rx_hello && (up_state || (train_state && hello_new));
+
+  // A FEC build takes no HELLO of the other mode and goes down instead
+  assign mode_mismatch = FEC && (state_r == LINK_HANDSHAKE) && rx_hello && !i_rx_msg.flags.fec;
 
   // ---------------------------------------------------------------------------
   // Lane map check
@@ -306,7 +313,9 @@ module snz_link_fsm
         end
 
         LINK_HANDSHAKE: begin
-          if (step_complete) begin
+          if (mode_mismatch) begin
+            state_nxt = LINK_DOWN;
+          end else if (step_complete) begin
             state_nxt = LINK_PRBS;
           end
         end
@@ -427,7 +436,7 @@ module snz_link_fsm
       end
 
       // Handshake latches the far tag and restarts progress on a new one
-      if ((state_r == LINK_HANDSHAKE) && rx_hello) begin
+      if ((state_r == LINK_HANDSHAKE) && rx_hello && !mode_mismatch) begin
         far_tag_r       <= i_rx_msg.tag;
         far_tag_valid_r <= 1'b1;
         if (hello_new) begin
@@ -458,7 +467,7 @@ module snz_link_fsm
           end
 
           LINK_HANDSHAKE: begin
-            if (step_complete) begin
+            if (step_complete || mode_mismatch) begin
               timer_r <= '0;
             end
           end
@@ -611,17 +620,18 @@ module snz_link_fsm
     end
   end
 
-  assign o_state       = state_r;
-  assign o_link_up     = link_up_r;
-  assign o_link_active = link_active_r;
-  assign o_retrain     = retrain_r;
-  assign o_tx_retrain  = tx_retrain_r;
-  assign o_tx_mode     = tx_mode_r;
-  assign o_rx_mode     = rx_mode_r;
-  assign o_credit_init = credit_init_r;
-  assign o_far_pool    = far_pool_r;
-  assign o_tx_fail_map = tx_map_r;
-  assign o_rx_fail_map = rx_map_r;
+  assign o_state         = state_r;
+  assign o_link_up       = link_up_r;
+  assign o_link_active   = link_active_r;
+  assign o_retrain       = retrain_r;
+  assign o_tx_retrain    = tx_retrain_r;
+  assign o_tx_mode       = tx_mode_r;
+  assign o_rx_mode       = rx_mode_r;
+  assign o_credit_init   = credit_init_r;
+  assign o_far_pool      = far_pool_r;
+  assign o_mode_mismatch = mode_mismatch;
+  assign o_tx_fail_map   = tx_map_r;
+  assign o_rx_fail_map   = rx_map_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -633,7 +643,7 @@ module snz_link_fsm
     end
     unique case (from)
       LINK_DISABLED:    return to == LINK_HANDSHAKE;
-      LINK_HANDSHAKE:   return to == LINK_PRBS;
+      LINK_HANDSHAKE:   return to == LINK_PRBS || (FEC && to == LINK_DOWN);
       LINK_PRBS:        return to == LINK_MAP_XCHG || to == LINK_DOWN;
       LINK_MAP_XCHG:    return to == LINK_ALIGN || to == LINK_DOWN;
       LINK_ALIGN:       return to == LINK_CREDIT_INIT || to == LINK_DOWN;
@@ -726,6 +736,13 @@ module snz_link_fsm
     && ((step == LINK_ALIGN) == (o_tx_mode == LANE_ALIGN))
     && ((o_rx_mode == LANE_DATA) == ((step == LINK_CREDIT_INIT) || (step == LINK_ACTIVE)
                                      || ((state_r == LINK_RETRAIN) && (step_r == LINK_HANDSHAKE)))));
+
+  // A HELLO of the other mode latches nothing and takes the link down
+  snz_fsm_mode_mismatch_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_mismatch && i_enable |=> (state_r == LINK_DOWN));
+
+  snz_fsm_mode_mismatch_no_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_mismatch |=> $stable({far_tag_r, far_tag_valid_r, far_level_r, far_ack_r}));
 
   snz_fsm_prbs_check_in_prbs: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rx_mode == LANE_PRBS) |-> (step == LINK_PRBS));

@@ -6,12 +6,16 @@
 module snz_link_mgr
   import snz_pkg::*;
   import snz_link_pkg::*;
+  import snz_fec_pkg::SCORE_W;
+  import snz_fec_pkg::fec_tx_event_t;
+  import snz_fec_pkg::fec_rx_event_t;
 #(
   parameter int unsigned NUM_PORTS   = 4,
   parameter int unsigned PHYS_LANES  = 68,
   parameter int unsigned SPARE_LANES = 4,
   parameter int unsigned POOL_SLOTS  = 1024,
-  parameter bit          SMALL       = 1'b0
+  parameter bit          SMALL       = 1'b0,
+  parameter bit          FEC         = 1'b0
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
@@ -68,7 +72,11 @@ module snz_link_mgr
   input  logic                                 i_rx_synced,
   input  logic                                 i_rx_bad_run,
   input  logic                                 i_unp_fatal,
-  output logic [15:0]                          o_bad_threshold
+  output logic [15:0]                          o_bad_threshold,
+
+  // FEC mode events, tied to zero in CRC mode
+  input  fec_tx_event_t                        i_fec_tx_event,
+  input  fec_rx_event_t                        i_fec_rx_event
 );
 
   // ---------------------------------------------------------------------------
@@ -84,6 +92,9 @@ module snz_link_mgr
   cfg_t                    cfg;
   link_state_e             link_state;
   logic                    fatal;
+  logic                    mode_mismatch;
+  logic                    lane_run;
+  logic [SCORE_W-1:0]      lane_threshold;
 
   assign fatal = i_unp_fatal || i_rx_event.fatal;
 
@@ -114,7 +125,8 @@ module snz_link_mgr
     .NUM_PORTS   (NUM_PORTS),
     .PHYS_LANES  (PHYS_LANES),
     .SPARE_LANES (SPARE_LANES),
-    .SMALL       (SMALL)
+    .SMALL       (SMALL),
+    .FEC         (FEC)
   ) u_regs (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -144,8 +156,13 @@ module snz_link_mgr
     .i_rx_event        (i_rx_event),
     .i_rx_bad_run      (i_rx_bad_run),
     .i_fatal           (fatal),
+    .i_fec_tx_event    (i_fec_tx_event),
+    .i_fec_rx_event    (i_fec_rx_event),
+    .i_mode_mismatch   (mode_mismatch),
+    .i_lane_run        (lane_run),
     .o_cfg             (cfg),
     .o_bad_threshold   (o_bad_threshold),
+    .o_lane_threshold  (lane_threshold),
     .o_irq             (o_irq)
   );
 
@@ -175,6 +192,35 @@ module snz_link_mgr
   );
 
   // ---------------------------------------------------------------------------
+  // Lane correction scores
+  // ---------------------------------------------------------------------------
+  // A lane correction run is a local retrain request like a bad-flit run,
+  // and only the register block tells the two apart.
+  logic bad_run;
+
+  if (FEC) begin : g_lane_health
+    snz_link_lane_health #(
+      .LANES(PHYS_LANES - SPARE_LANES)
+    ) u_lane_health (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_active    (link_state == LINK_ACTIVE),
+      .i_threshold (lane_threshold),
+      .i_event     (i_fec_rx_event),
+      .o_run       (lane_run)
+    );
+
+    assign bad_run = i_rx_bad_run || lane_run;
+  end else begin : g_no_lane_health
+    assign lane_run = 1'b0;
+    assign bad_run  = i_rx_bad_run;
+
+    logic unused_lane_threshold;
+
+    assign unused_lane_threshold = ^lane_threshold;
+  end
+
+  // ---------------------------------------------------------------------------
   // Link state machine
   // ---------------------------------------------------------------------------
   logic enable;
@@ -185,7 +231,8 @@ module snz_link_mgr
     .NUM_PORTS   (NUM_PORTS),
     .PHYS_LANES  (PHYS_LANES),
     .SPARE_LANES (SPARE_LANES),
-    .POOL_SLOTS  (POOL_SLOTS)
+    .POOL_SLOTS  (POOL_SLOTS),
+    .FEC         (FEC)
   ) u_fsm (
     .i_clk                (i_clk),
     .i_rst_n              (i_rst_n),
@@ -194,7 +241,7 @@ module snz_link_mgr
     .i_retrain_threshold  (cfg.retrain_threshold),
     .i_replay_start       (i_tx_event.replay_start),
     .i_replay_no_progress (i_tx_event.no_progress),
-    .i_rx_bad_run         (i_rx_bad_run),
+    .i_rx_bad_run         (bad_run),
     .i_rx_synced          (i_rx_synced),
     .i_prbs_clocks        (cfg.prbs_clocks),
     .i_train_timeout      (cfg.train_timeout),
@@ -204,6 +251,7 @@ module snz_link_mgr
     .i_tx_take            (sb_tx_take),
     .i_rx_valid           (sb_rx_valid),
     .i_rx_msg             (sb_rx_msg),
+    .o_mode_mismatch      (mode_mismatch),
     .o_tx_mode            (o_tx_mode),
     .o_rx_mode            (o_rx_mode),
     .o_tx_fail_map        (o_tx_fail_map),

@@ -28,8 +28,10 @@ package snz_link_pkg;
     MSG_RETRAIN    = 8'h07
   } msg_kind_e;
 
+  // Bit 3 carries the mode in FEC builds and is 0 in the others
   typedef struct packed {
-    logic [4:0] reserved;
+    logic [3:0] reserved;
+    logic       fec;
     logic       round;
     logic       full;
     logic       done;
@@ -90,6 +92,7 @@ package snz_link_pkg;
   localparam logic [11:0] REG_PRBS_CLOCKS       = 12'h03C;
   localparam logic [11:0] REG_TRAIN_TIMEOUT     = 12'h040;
   localparam logic [11:0] REG_BAD_FLIT_THRESH   = 12'h044;
+  localparam logic [11:0] REG_LANE_THRESH       = 12'h048;
   localparam logic [11:0] REG_IRQ_STATUS        = 12'h050;
   localparam logic [11:0] REG_IRQ_ENABLE        = 12'h054;
 
@@ -105,6 +108,10 @@ package snz_link_pkg;
   localparam logic [11:0] REG_EGR_COUNT         = 12'h300;
   localparam logic [11:0] REG_LANE_ERRORS       = 12'h400;
   localparam int unsigned LANE_GROUPS           = 17;
+
+  // FEC builds only
+  localparam logic [11:0] REG_FEC_COUNT         = 12'h128;
+  localparam logic [11:0] REG_CORRECTED_SYMBOLS = 12'h500;
 
   localparam logic [31:0] ID_VALUE              = 32'h534E_5A44;
   localparam logic [3:0]  RELEASE_MAJOR         = 4'd1;
@@ -131,6 +138,21 @@ package snz_link_pkg;
   } link_count_e;
 
   localparam int unsigned LINK_COUNTS           = 10;
+
+  // FEC counters in address order from REG_FEC_COUNT
+  typedef enum logic [3:0] {
+    CNT_CORRECTED_FLITS         = 4'd0,
+    CNT_UNCORRECTABLE_FLITS     = 4'd1,
+    CNT_BAD_AFTER_CORRECTION    = 4'd2,
+    CNT_SELECTIVE_NAKS_SENT     = 4'd3,
+    CNT_SELECTIVE_NAKS_RECEIVED = 4'd4,
+    CNT_NAKS_DROPPED            = 4'd5,
+    CNT_FLITS_REPLAYED          = 4'd6,
+    CNT_MODE_MISMATCHES         = 4'd7,
+    CNT_LANE_CORRECTION_RUNS    = 4'd8
+  } fec_count_e;
+
+  localparam int unsigned FEC_COUNTS            = 9;
 
   // Ingress counters of one port from REG_ING_COUNT + 0x20 * port
   typedef enum logic [2:0] {
@@ -161,11 +183,13 @@ package snz_link_pkg;
   localparam int unsigned IRQ_CRC_ERROR          = 4;
   localparam int unsigned IRQ_REPLAY_TIMEOUT     = 5;
   localparam int unsigned IRQ_BAD_FLIT_RUN       = 6;
+  localparam int unsigned IRQ_MODE_MISMATCH      = 7;
   localparam int unsigned IRQ_ING_QUARANTINE     = 8;
   localparam int unsigned IRQ_ING_DATA_PARITY    = 12;
   localparam int unsigned IRQ_ING_PLACEMENT      = 16;
   localparam int unsigned IRQ_ING_GROUP_OVERFLOW = 20;
   localparam int unsigned IRQ_EGR_QUARANTINE     = 24;
+  localparam int unsigned IRQ_LANE_CORRECTION    = 28;
 
   // ---------------------------------------------------------------------------
   // Reset values
@@ -177,6 +201,7 @@ package snz_link_pkg;
   localparam logic [15:0] PRBS_CLOCKS_RESET     = 16'd256;
   localparam logic [19:0] TRAIN_TIMEOUT_RESET   = 20'd100000;
   localparam logic [15:0] BAD_FLIT_THRESH_RESET = 16'd512;
+  localparam logic [15:0] LANE_THRESH_RESET     = 16'd256;
   // verilog_format: on
 
 endpackage

@@ -6,11 +6,15 @@
 module snz_link_regs
   import snz_pkg::*;
   import snz_link_pkg::*;
+  import snz_fec_pkg::SCORE_W;
+  import snz_fec_pkg::fec_tx_event_t;
+  import snz_fec_pkg::fec_rx_event_t;
 #(
   parameter int unsigned NUM_PORTS   = 4,
   parameter int unsigned PHYS_LANES  = 68,
   parameter int unsigned SPARE_LANES = 4,
-  parameter bit          SMALL       = 1'b0
+  parameter bit          SMALL       = 1'b0,
+  parameter bit          FEC         = 1'b0
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
@@ -49,9 +53,16 @@ module snz_link_regs
   input  logic                          i_rx_bad_run,
   input  logic                          i_fatal,
 
+  // FEC mode events, zero in CRC mode
+  input  fec_tx_event_t                 i_fec_tx_event,
+  input  fec_rx_event_t                 i_fec_rx_event,
+  input  logic                          i_mode_mismatch,
+  input  logic                          i_lane_run,
+
   // Configuration and interrupt
   output cfg_t                          o_cfg,
   output logic [15:0]                   o_bad_threshold,
+  output logic [SCORE_W-1:0]            o_lane_threshold,
   output logic                          o_irq
 );
 
@@ -62,7 +73,9 @@ module snz_link_regs
   // verilog_format: on
 
   // Interrupt sources that the build has
-  localparam logic [31:0] IRQ_MASK = 32'h0000_007F |
+  localparam logic [31:0] IRQ_FEC_MASK = FEC ? ((32'd1 << IRQ_MODE_MISMATCH) |
+                                                (32'd1 << IRQ_LANE_CORRECTION)) : '0;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_007F | IRQ_FEC_MASK |
                                      (32'((1 << NUM_PORTS) - 1) << IRQ_ING_QUARANTINE) |
                                      (32'((1 << NUM_PORTS) - 1) << IRQ_ING_DATA_PARITY) |
                                      (32'((1 << NUM_PORTS) - 1) << IRQ_ING_PLACEMENT) |
@@ -98,6 +111,22 @@ module snz_link_regs
       result = count + 1'b1;
     end else begin
       result = count;
+    end
+    return result;
+  endfunction
+
+  // REPLAYS of FEC builds, which rises by up to 2 in a clock
+  function automatic logic [LINK_COUNT_W-1:0] replay_count_next(logic [LINK_COUNT_W-1:0] count,
+                                                                logic [1:0] inc, logic clear);
+    logic [LINK_COUNT_W:0]   sum;
+    logic [LINK_COUNT_W-1:0] result;
+    sum = {1'b0, count} + (LINK_COUNT_W + 1)'(inc);
+    if (clear) begin
+      result = LINK_COUNT_W'(inc);
+    end else if (sum[LINK_COUNT_W]) begin
+      result = '1;
+    end else begin
+      result = sum[LINK_COUNT_W-1:0];
     end
     return result;
   endfunction
@@ -246,6 +275,55 @@ module snz_link_regs
   logic [31:0]                           irq_enable_r;
 
   // ---------------------------------------------------------------------------
+  // FEC registers
+  // ---------------------------------------------------------------------------
+  logic        fec_hit;
+  logic [31:0] fec_value;
+  logic [1:0]  fec_replays;
+  logic        fec_mode_mismatch;
+  logic        fec_lane_run;
+
+  if (FEC) begin : g_fec
+    snz_link_fec_regs #(
+      .LANES(DATA_LANES)
+    ) u_fec_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_access         (i_access),
+      .i_write          (i_write),
+      .i_addr           (i_addr),
+      .i_wdata          (i_wdata),
+      .i_strb           (i_strb),
+      .o_hit            (fec_hit),
+      .o_rdata          (fec_value),
+      .i_tx_event       (i_fec_tx_event),
+      .i_rx_event       (i_fec_rx_event),
+      .i_mode_mismatch  (i_mode_mismatch),
+      .i_lane_run       (i_lane_run),
+      .o_replays        (fec_replays),
+      .o_mode_mismatch  (fec_mode_mismatch),
+      .o_lane_run       (fec_lane_run),
+      .o_lane_threshold (o_lane_threshold)
+    );
+
+    // REPLAYS is counted from the FEC event
+    logic unused_replay_start;
+
+    assign unused_replay_start = i_tx_event.replay_start;
+  end else begin : g_no_fec
+    assign fec_hit           = 1'b0;
+    assign fec_value         = '0;
+    assign fec_replays       = '0;
+    assign fec_mode_mismatch = 1'b0;
+    assign fec_lane_run      = 1'b0;
+    assign o_lane_threshold  = '0;
+
+    logic unused_fec_events;
+
+    assign unused_fec_events = ^{i_fec_tx_event, i_fec_rx_event, i_mode_mismatch, i_lane_run};
+  end
+
+  // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
   logic [LINK_COUNTS-1:0][LINK_COUNT_W-1:0]                  link_count_r;
@@ -280,6 +358,10 @@ module snz_link_regs
     end else begin
       for (int c = 0; c < LINK_COUNTS; c++) begin
         link_count_r[c] <= link_count_next(link_count_r[c], link_event_r[c], link_clear[c]);
+      end
+      if (FEC) begin
+        link_count_r[CNT_REPLAYS] <=
+            replay_count_next(link_count_r[CNT_REPLAYS], fec_replays, link_clear[CNT_REPLAYS]);
       end
     end
   end
@@ -319,7 +401,7 @@ module snz_link_regs
   assign prbs_fail_wide   = MAX_LANES'(i_prbs_fail);
   assign lane_errors_wide = (8 * MAX_LANES)'(i_lane_errors);
 
-  assign build_info  = {RELEASE_MAJOR, RELEASE_MINOR, 4'd0, 4'(SPARE_LANES), 8'(DATA_LANES), 4'(NUM_PORTS), 3'd0, SMALL};
+  assign build_info  = {RELEASE_MAJOR, RELEASE_MINOR, 4'd0, 4'(SPARE_LANES), 8'(DATA_LANES), 4'(NUM_PORTS), 2'd0, FEC, SMALL};
   assign link_status = {24'd0, i_rx_aligned, i_retrain, i_link_active, i_link_up, i_state};
 
   always_comb begin
@@ -354,6 +436,9 @@ module snz_link_regs
       writable   = 1'b1;
     end else if (hit_lane_errors) begin
       read_value = lane_errors_wide[4*addr_word[4:0]+:4];
+    end else if (fec_hit) begin
+      read_value = fec_value;
+      writable   = 1'b1;
     end else begin
       unique case (i_addr)
         REG_ID:                read_value = ID_VALUE;
@@ -502,6 +587,11 @@ module snz_link_regs
     irq_set[IRQ_CRC_ERROR]      = link_event_r[CNT_CRC_ERRORS];
     irq_set[IRQ_REPLAY_TIMEOUT] = link_event_r[CNT_REPLAY_TIMEOUTS];
     irq_set[IRQ_BAD_FLIT_RUN]   = link_event_r[CNT_BAD_FLIT_RUNS];
+
+    // FEC builds only
+    irq_set[IRQ_MODE_MISMATCH]   = fec_mode_mismatch;
+    irq_set[IRQ_LANE_CORRECTION] = fec_lane_run;
+
     for (int p = 0; p < NUM_PORTS; p++) begin
       irq_set[IRQ_ING_QUARANTINE+p]     = ing_quarantine_rise_r[p];
       irq_set[IRQ_ING_DATA_PARITY+p]    = ing_event_r[p][CNT_ING_DATA_PARITY][0];
@@ -591,17 +681,40 @@ module snz_link_regs
     $onehot0({link_clear, ing_clear, egr_clear}));
 
   for (genvar c = 0; c < LINK_COUNTS; c++) begin : g_link_count_a
-    // Cleared to the increment of the clearing clock
-    snz_regs_link_clear_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      link_clear[c] |=> (link_count_r[c] == LINK_COUNT_W'($past(link_event_r[c]))));
+    // REPLAYS of FEC builds adds up to 2 and is checked below
+    if (!FEC || (c != CNT_REPLAYS)) begin : g_single
+      // Cleared to the increment of the clearing clock
+      snz_regs_link_clear_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        link_clear[c] |=> (link_count_r[c] == LINK_COUNT_W'($past(link_event_r[c]))));
 
-    // Otherwise counts every event until it saturates
-    snz_regs_link_count_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !link_clear[c] && (link_count_r[c] != '1) |=>
-        (link_count_r[c] == $past(link_count_r[c]) + LINK_COUNT_W'($past(link_event_r[c]))));
+      // Otherwise counts every event until it saturates
+      snz_regs_link_count_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !link_clear[c] && (link_count_r[c] != '1) |=>
+          (link_count_r[c] == $past(link_count_r[c]) + LINK_COUNT_W'($past(link_event_r[c]))));
 
-    snz_regs_link_saturate_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !link_clear[c] && (link_count_r[c] == '1) |=> (link_count_r[c] == '1));
+      snz_regs_link_saturate_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !link_clear[c] && (link_count_r[c] == '1) |=> (link_count_r[c] == '1));
+    end
+  end
+
+  if (FEC) begin : g_replays_a
+    snz_regs_replays_clear_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_clear[CNT_REPLAYS] |=> (link_count_r[CNT_REPLAYS] == LINK_COUNT_W'($past(fec_replays))));
+
+    snz_regs_replays_count_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !link_clear[CNT_REPLAYS] |=>
+        (33'(link_count_r[CNT_REPLAYS])
+         == ((33'($past(link_count_r[CNT_REPLAYS])) + 33'($past(fec_replays)) > 33'(32'hFFFF_FFFF))
+             ? 33'(32'hFFFF_FFFF)
+             : 33'($past(link_count_r[CNT_REPLAYS])) + 33'($past(fec_replays)))));
+
+    snz_regs_fec_irq_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fec_mode_mismatch || fec_lane_run
+      |=> (!$past(fec_mode_mismatch) || irq_status_r[IRQ_MODE_MISMATCH])
+       && (!$past(fec_lane_run) || irq_status_r[IRQ_LANE_CORRECTION]));
+
+    snz_regs_fec_one_hit_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fec_hit |-> !hit_link_count && !hit_ing_count && !hit_egr_count && !hit_lane_errors);
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_count_a

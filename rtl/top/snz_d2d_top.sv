@@ -445,6 +445,8 @@ module snz_d2d_top
     .i_egr_event       (egr_event),
     .i_tx_event        (tx_event),
     .i_rx_event        (rx_event),
+    .i_fec_tx_event    ('0),
+    .i_fec_rx_event    ('0),
     .i_rx_synced       (rx_synced),
     .i_rx_bad_run      (rx_bad_run),
     .i_unp_fatal       (unp_fatal),
