@@ -11,8 +11,21 @@ build=$1
 out=$2
 only=${3:-}
 jobs=${JOBS:-$(nproc)}
+
+# Build names: large and small are the released adapter, _fec sets FEC on
+# both dies and _mix on die A only
+fec=()
+case $build in
+  large | small) ;;
+  large_fec | small_fec) fec=(+define+SNZ_TB_FEC -GFEC=1 -GFEC_FAR=1) ;;
+  large_mix | small_mix) fec=(+define+SNZ_TB_FEC -GFEC=1 -GFEC_FAR=0) ;;
+  *)
+    echo "FAIL top $build unknown build"
+    exit 1
+    ;;
+esac
 small=0
-[[ $build == small ]] && small=1
+[[ $build == small* ]] && small=1
 
 dir=$out/top_$build
 mkdir -p "$dir" "$out/results"
@@ -34,7 +47,7 @@ fi
 # the large build). Functions are therefore split at 1,000 statements.
 verilate_start "$dir" "${TOP_REFERENCE:-}" Vtb_top.mk
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      "${coverage[@]}" --output-split-cfuncs 1000 -j "$groups" -GSMALL=$small \
+      "${coverage[@]}" --output-split-cfuncs 1000 -j "$groups" -GSMALL=$small "${fec[@]}" \
       -f rtl/snz_d2d.f -f dv/tb/files.f --top-module tb_top \
       -LDFLAGS -lz -Mdir "$dir/gen" -o tb_top >"$dir/build.log" 2>&1 \
    || ! verilate_compile "$dir" Vtb_top.mk; then
@@ -78,6 +91,12 @@ cat dv/tests/*tests.txt | grep -v '^\s*#' | while read -r name builds seeds; do
     echo "$name $seed"
   done
 done >"$runs"
+
+# A build with no test listed has checked nothing
+if [[ ! -s $runs ]]; then
+  echo "FAIL top $build ${only:-every test} not listed for this build" | tee "$result"
+  exit 0
+fi
 
 xargs -P "$jobs" -L 1 bash -c 'run_test "$@"' _ <"$runs"
 

@@ -204,6 +204,7 @@ class snz_tb_env;
       pif[d].sb_delay        = sb_delay;
       pif[d].seed            = cfg.seed * 2 + d + 1;
       pif[d].errors_injected = 0;
+      pif[d].ber             = 0.0;
       pif[d].flip_count      = 0;
     end
   endfunction
@@ -219,6 +220,15 @@ class snz_tb_env;
   // Flit error rate in parts per million of flits
   function void phy_errors(int unsigned flit_ppm);
     for (int d = 0; d < 2; d++) pif[d].error_ppm = flit_ppm / cfg.beats;
+  endfunction
+
+  // Random single-bit errors at a rate per bit on every lane of the build,
+  // both directions (0 stops them)
+  function void phy_ber(real rate);
+    for (int d = 0; d < 2; d++) begin
+      pif[d].error_lanes = cfg.phys_lanes;
+      pif[d].ber         = rate;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -332,6 +342,7 @@ class snz_tb_env;
 
   function void final_checks();
     for (int d = 0; d < 2; d++) begin
+      if (lmon[d].fec) lmon[d].faults_final();
       snz_tb_log::info($sformatf("%s: %0d data flits, %0d idle flits, %0d replayed flits in %0d replay(s), %0d NAKs, %0d flits corrupted by the PHY, %0d random bit errors, %0d break(s) in data",
                                  lmon[d].name, lmon[d].data_new, lmon[d].idles, lmon[d].replays,
                                  lmon[d].replay_starts, lmon[d].naks, lmon[d].corrupted,

@@ -17,6 +17,15 @@ class snz_tb_flit;
   bit [127:0] slots [14];
   bit [31:0]  crc;
 
+  // FEC mode: header extension and parity
+  bit         seq_msb;
+  bit         ack_msb;
+  bit         nak_valid;
+  bit [8:0]   nak_first;
+  bit [8:0]   nak_count;
+  bit [42:0]  ext_reserved;
+  bit [63:0]  parity;
+
   // Slot map entry
   static function int unsigned map_stream(bit [10:0] entry);
     return entry[1:0];
@@ -93,9 +102,45 @@ class snz_tb_flit;
     return bits;
   endfunction
 
+  function int unsigned seq9();
+    return {seq_msb, seq};
+  endfunction
+
+  function int unsigned ack9();
+    return {ack_msb, ack};
+  endfunction
+
+  // FEC mode: payload slot 13 holds the extension and the parity instead
+  function void unpack_fec(bit [2047:0] bits);
+    bit [63:0] ext;
+    unpack(bits);
+    ext          = bits[1855:1792];
+    seq_msb      = ext[0];
+    ack_msb      = ext[1];
+    nak_valid    = ext[2];
+    nak_first    = ext[11:3];
+    nak_count    = ext[20:12];
+    ext_reserved = ext[63:21];
+    parity       = bits[1919:1856];
+    slots[13]    = '0;
+  endfunction
+
+  // CRC with the parity bytes zero, then the parity, by the testbench's code
+  function bit [2047:0] pack_fec();
+    bit [2047:0] bits;
+    bit [2047:0] coded;
+    slots[13] = '0;
+    bits      = pack();
+    bits[1855:1792] = {ext_reserved, nak_count, nak_first, nak_valid, ack_msb, seq_msb};
+    snz_tb_fec_encode(bits, coded);
+    crc    = coded[2047:2016];
+    parity = coded[1919:1856];
+    return coded;
+  endfunction
+
   // Fields fixed when a data flit is first built, kept for replay
   function bit same_content(snz_tb_flit other);
-    if (slot_count != other.slot_count || seq != other.seq) return 1'b0;
+    if (slot_count != other.slot_count || seq != other.seq || seq_msb != other.seq_msb) return 1'b0;
     for (int i = 0; i < 14; i++) begin
       if (map[i] != other.map[i] || slots[i] != other.slots[i]) return 1'b0;
     end
@@ -172,6 +217,78 @@ class snz_tb_lane_monitor;
   longint               corrupted_idle;
   longint               corrupted_data;
 
+  // FEC mode: sequence state modulo 512, and the acknowledges that have
+  // surely reached the partner's transmitter
+  bit                   fec;
+  int unsigned          fec_next;
+  snz_tb_flit           fec_store [512];
+  longint               fec_t_sent [512];
+  int unsigned          fec_sent_count [512];
+  int unsigned          fec_ack_tx;
+  int unsigned          fec_ack_good;
+  longint               fec_ack_time [$];
+  int unsigned          fec_ack_value [$];
+  int unsigned          fec_ack_settled;
+  int unsigned          ack_slack = 96;
+  int                   fec_replay_next;
+
+  // FEC mode faults, placed as flips in the PHY on the flit's way through
+  typedef enum int unsigned {
+    FAULT_LOSE_DATA,
+    FAULT_LOSE_NEXT,
+    FAULT_SYMBOL,
+    FAULT_TWO_SYMBOLS,
+    FAULT_LANE
+  } fault_e;
+
+  typedef struct {
+    fault_e            fault;
+    snz_tb_flit_kind_e kind;
+    int unsigned       seq;
+    int unsigned       send;
+    int unsigned       count;
+    int unsigned       codeword;
+    int unsigned       sym_a;
+    int unsigned       sym_b;
+    int unsigned       lane;
+    bit [7:0]          value;
+  } fault_t;
+
+  // Outcome of a corrupted flit at the far decoder, by the testbench's code
+  typedef enum int unsigned {
+    OUTCOME_CLEAN,
+    OUTCOME_CORRECTED,
+    OUTCOME_UNCORRECTABLE,
+    OUTCOME_BAD_CRC,
+    OUTCOME_UNDETECTED
+  } outcome_e;
+
+  snz_tb_rng            fault_rng;
+  fault_t               lose_q [$];
+  fault_t               symbol_q [$];
+  int unsigned          lose_ppm;
+  bit                   lose_data_only;
+  outcome_e             last_outcome;
+  longint               last_fault_time;
+
+  // FEC mode counts: flits made bad by kind and outcome, corrected symbols
+  // placed in flits that stay good, and corrected symbols per logical lane
+  // in every corrupted flit, good or bad
+  longint               fec_bad_data;
+  longint               fec_bad_idle;
+  longint               fec_bad_new;
+  longint               fec_bad_replay;
+  longint               fec_bad_nak;
+  longint               fec_bad_uncorrectable;
+  longint               fec_bad_after_correction;
+  longint               fec_corrected_inj;
+  longint               fec_corrected_flits;
+  longint               fec_corrected_lane [64];
+  longint               nak_runs;
+  int unsigned          nak_run_first [$];
+  int unsigned          nak_run_count [$];
+  longint               nak_run_time [$];
+
   // Counts
   longint               windows;
   longint               flits;
@@ -221,6 +338,9 @@ class snz_tb_lane_monitor;
     dif  = d;
     die  = die_index;
     name = $sformatf("lanes %s->%s", die_index == 0 ? "A" : "B", die_index == 0 ? "B" : "A");
+    fec  = c.die_fec(die_index);
+    fault_rng = new(c.seed, 400 + die_index);
+    for (int l = 0; l < 64; l++) fec_corrected_lane[l] = 0;
     loop_min = 64'h7fff_ffff;
     for (int l = 0; l < MAX_LANES; l++) begin
       first_word[l] = prbs_first_word(l);
@@ -299,6 +419,17 @@ class snz_tb_lane_monitor;
     for (int i = 0; i < 256; i++) begin
       store[i]      = null;
       sent_count[i] = 0;
+    end
+    fec_next        = 0;
+    fec_ack_tx      = 511;
+    fec_ack_good    = 511;
+    fec_ack_settled = 511;
+    fec_replay_next = -1;
+    fec_ack_time.delete();
+    fec_ack_value.delete();
+    for (int i = 0; i < 512; i++) begin
+      fec_store[i]      = null;
+      fec_sent_count[i] = 0;
     end
     for (int s = 0; s < 4; s++) begin
       freed_raw[s]       = '0;
@@ -429,6 +560,10 @@ class snz_tb_lane_monitor;
       end
       return;
     end
+    if (fec) begin
+      fec_evaluate();
+      return;
+    end
     crc = snz_tb_crc32(window[2015:0]);
     snz_tb_log::check(crc == window[2047:2016],
                       $sformatf("%s: CRC %08x on the wire, zlib gives %08x", name, window[2047:2016], crc));
@@ -460,8 +595,8 @@ class snz_tb_lane_monitor;
     end
   endfunction
 
-  // A flipped bit in the first lane word of the flit, applied by the PHY
-  function void corrupt_flit();
+  // Bits of one lane word that the PHY inverts, in a free request slot
+  function bit flip_add(longint cycle, int unsigned lane, bit [31:0] mask);
     int slot;
     slot = -1;
     for (int unsigned i = 0; i < pif.flip_count; i++) begin
@@ -473,13 +608,20 @@ class snz_tb_lane_monitor;
     if (slot < 0) begin
       if (pif.flip_count >= 1024) begin
         snz_tb_log::fail({name, ": more than 1024 corrupted flits in flight"});
-        return;
+        return 1'b0;
       end
       slot = pif.flip_count;
       pif.flip_count++;
     end
-    pif.flip_cycle[slot] = window_time;
-    pif.flip_lane[slot]  = used[0];
+    pif.flip_cycle[slot] = cycle;
+    pif.flip_lane[slot]  = lane;
+    pif.flip_mask[slot]  = mask;
+    return 1'b1;
+  endfunction
+
+  // A flipped bit in the first lane word of the flit, applied by the PHY
+  function void corrupt_flit();
+    if (!flip_add(window_time, used[0], 32'h1)) return;
     corrupt_now = 1'b1;
     corrupted++;
   endfunction
@@ -714,6 +856,440 @@ class snz_tb_lane_monitor;
       snz_tb_log::check(outstanding <= cfg.pool_slots,
                         $sformatf("%s: stream %0d has %0d slots in a %0d-slot far pool",
                                   name, s, outstanding, cfg.pool_slots));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FEC mode
+  // ---------------------------------------------------------------------------
+  // Parity and CRC by the testbench's own code, then the header extension
+  // and selective replay
+  function void fec_evaluate();
+    bit [2047:0] coded;
+    snz_tb_flit  f;
+    snz_tb_fec_encode(window, coded);
+    snz_tb_log::check(coded[2047:2016] == window[2047:2016],
+                      $sformatf("%s: CRC %08x on the wire, zlib with zero parity bytes gives %08x",
+                                name, window[2047:2016], coded[2047:2016]));
+    if (coded[2047:2016] != window[2047:2016]) return;
+    snz_tb_log::check(coded[1919:1856] == window[1919:1856],
+                      $sformatf("%s: parity %016x on the wire, the Reed-Solomon code gives %016x",
+                                name, window[1919:1856], coded[1919:1856]));
+    if (coded[1919:1856] != window[1919:1856]) return;
+    f = new();
+    f.unpack_fec(window);
+    link_started = 1'b1;
+    in_data      = 1'b1;
+    session_data = 1'b1;
+    snz_tb_log::check(!partial_marker,
+                      $sformatf("%s: flits after alignment markers on fewer than %0d lanes", name, cfg.data_lanes));
+    flits++;
+    fec_choose_faults(f);
+    fec_check_header(f);
+    fec_take_acknowledge(f);
+    take_freed(f);
+    if (f.slot_count == 0) begin
+      idles++;
+      fec_replay_next = -1;
+      snz_tb_log::check(f.seq9() == fec_next,
+                        $sformatf("%s: idle flit sequence %0d, next data flit is %0d", name, f.seq9(), fec_next));
+      if (!restart_pending && 9'(fec_next - (partner.fec_ack_good + 1)) >= cfg.retry_depth) window_full_idles++;
+    end else begin
+      fec_data_flit(f);
+    end
+  endfunction
+
+  function void fec_check_header(snz_tb_flit f);
+    snz_tb_log::check(f.reserved == 0, {name, ": reserved header bits set"});
+    snz_tb_log::check(f.slot_count <= cfg.slot_limit, $sformatf("%s: slot count %0d", name, f.slot_count));
+    for (int i = 0; i < 13; i++) begin
+      if (i >= f.slot_count) begin
+        snz_tb_log::check(f.map[i] == 0 && f.slots[i] == 0,
+                          $sformatf("%s: unused payload slot %0d not zero", name, i));
+      end
+    end
+    snz_tb_log::check(f.map[13] == 0, $sformatf("%s: slot map entry 13 is %0d", name, f.map[13]));
+    for (int s = cfg.ports; s < 4; s++) begin
+      snz_tb_log::check(f.freed[s] == 0, $sformatf("%s: freed count of absent stream %0d", name, s));
+    end
+    snz_tb_log::check(!f.nak, {name, ": header NAK bit set"});
+    snz_tb_log::check(f.ext_reserved == 0, {name, ": reserved extension bits set"});
+    if (!f.nak_valid) begin
+      snz_tb_log::check(f.nak_first == 0 && f.nak_count == 0,
+                        $sformatf("%s: NAK first %0d count %0d with NAK valid 0", name, f.nak_first, f.nak_count));
+    end else begin
+      snz_tb_log::check(f.nak_count >= 1 && f.nak_count <= cfg.retry_depth,
+                        $sformatf("%s: NAK count %0d", name, f.nak_count));
+      nak_runs++;
+      nak_run_first.push_back(f.nak_first);
+      nak_run_count.push_back(f.nak_count);
+      nak_run_time.push_back(window_time);
+    end
+  endfunction
+
+  function void fec_take_acknowledge(snz_tb_flit f);
+    int unsigned ack;
+    int unsigned ahead;
+    int unsigned unsent;
+    if (restart_pending || partner.restart_pending) return;
+    ack    = f.ack9();
+    ahead  = 9'(ack - fec_ack_tx);
+    unsent = 9'(partner.fec_next - 1 - ack);
+    snz_tb_log::check(ahead <= cfg.retry_depth,
+                      $sformatf("%s: acknowledge went back from %0d to %0d", name, fec_ack_tx, ack));
+    snz_tb_log::check(unsent <= cfg.retry_depth,
+                      $sformatf("%s: acknowledge %0d for a flit not sent (next %0d)", name, ack, partner.fec_next));
+    if (!corrupt_now) begin
+      fec_ack_good = ack;
+      partner.fec_ack_time.push_back(window_time + rx_offset());
+      partner.fec_ack_value.push_back(ack);
+    end
+    if (ahead != 0 && ahead <= cfg.retry_depth && partner.fec_store[ack] != null) begin
+      longint loop;
+      loop = snz_tb_cycle + rx_offset() - partner.fec_t_sent[ack];
+      loop_count++;
+      loop_sum += loop;
+      if (loop < loop_min) loop_min = loop;
+      if (loop > loop_max) loop_max = loop;
+    end
+    fec_ack_tx = ack;
+  endfunction
+
+  // New data flits in order, and replays of sent flits that the far
+  // transmitter cannot yet have seen acknowledged
+  function void fec_data_flit(snz_tb_flit f);
+    int unsigned seq;
+    int unsigned behind;
+    bit          checked;
+    seq     = f.seq9();
+    behind  = 9'(fec_next - seq);
+    checked = !restart_pending && !partner.restart_pending;
+    if (seq == fec_next) begin
+      fec_replay_next = -1;
+      if (checked) begin
+        snz_tb_log::check(9'(seq - (partner.fec_ack_good + 1)) < cfg.retry_depth,
+                          $sformatf("%s: data flit %0d beyond the retry window (far acknowledge %0d)",
+                                    name, seq, partner.fec_ack_good));
+      end
+      fec_sent_count[seq] = 1;
+      fec_store[seq]      = f;
+      fec_t_sent[seq]     = window_time;
+      store[f.seq]        = f;
+      t_sent[f.seq]       = window_time;
+      fec_next            = 9'(fec_next + 1);
+      next_seq            = 8'(fec_next);
+      data_new++;
+      slots_new += f.slot_count;
+      unpack_slots(f);
+      if (turns != null) turns.flit(f, window_time);
+    end else if (behind >= 1 && behind <= cfg.retry_depth) begin
+      replays++;
+      if (int'(seq) != fec_replay_next) replay_starts++;
+      fec_replay_next  = 9'(seq + 1);
+      last_replay_time = window_time;
+      fec_sent_count[seq]++;
+      snz_tb_log::check(fec_store[seq] != null && fec_store[seq].same_content(f),
+                        $sformatf("%s: replayed flit %0d differs from its first send", name, seq));
+      while (fec_ack_time.size() != 0 && fec_ack_time[0] + ack_slack <= window_time) begin
+        fec_ack_settled = fec_ack_value.pop_front();
+        void'(fec_ack_time.pop_front());
+      end
+      if (checked) begin
+        snz_tb_log::check(9'(seq - (fec_ack_settled + 1)) < 9'(fec_next - (fec_ack_settled + 1)),
+                          $sformatf("%s: replayed flit %0d was acknowledged (%0d) more than %0d clocks before",
+                                    name, seq, fec_ack_settled, ack_slack));
+      end
+    end else begin
+      fec_replay_next = -1;
+      snz_tb_log::fail($sformatf("%s: data flit sequence %0d, next is %0d", name, seq, fec_next));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FEC mode faults
+  // ---------------------------------------------------------------------------
+  // Every request waits for a flit of its kind. All loss requests that match
+  // a flit are taken by it and make it bad once. A flit that stays good
+  // takes the oldest matching symbol request, one per flit.
+  function bit need_fec(string what);
+    snz_tb_log::check(fec, $sformatf("%s: %s needs a FEC build", name, what));
+    return fec;
+  endfunction
+
+  function fault_t make_request(fault_e fault, snz_tb_flit_kind_e kind);
+    fault_t request;
+    request.fault    = fault;
+    request.kind     = kind;
+    request.seq      = 0;
+    request.send     = 0;
+    request.count    = 0;
+    request.codeword = 0;
+    request.sym_a    = 0;
+    request.sym_b    = 0;
+    request.lane     = 0;
+    request.value    = '0;
+    return request;
+  endfunction
+
+  function void lose_data(int unsigned seq, int unsigned send);
+    fault_t request;
+    if (!need_fec("lose_data")) return;
+    if (seq >= 512) begin
+      snz_tb_log::fail($sformatf("%s: lose_data of sequence %0d", name, seq));
+      return;
+    end
+    request       = make_request(FAULT_LOSE_DATA, FLIT_ANY);
+    request.seq   = seq;
+    request.send  = send;
+    lose_q.push_back(request);
+  endfunction
+
+  function void lose_next(snz_tb_flit_kind_e kind, int unsigned count);
+    fault_t request;
+    if (!need_fec("lose_next") || count == 0) return;
+    request       = make_request(FAULT_LOSE_NEXT, kind);
+    request.count = count;
+    lose_q.push_back(request);
+  endfunction
+
+  function void lose_rate(int unsigned ppm, bit data_only);
+    if (!need_fec("lose_rate")) return;
+    lose_ppm       = ppm;
+    lose_data_only = data_only;
+  endfunction
+
+  function void symbol_error(int unsigned codeword, int unsigned symbol, bit [7:0] value,
+                             snz_tb_flit_kind_e kind);
+    fault_t request;
+    if (!need_fec("symbol_error")) return;
+    if (codeword >= 4 || symbol >= 64 || value == 0) begin
+      snz_tb_log::fail($sformatf("%s: symbol_error in codeword %0d symbol %0d of value %0d",
+                                 name, codeword, symbol, value));
+      return;
+    end
+    request          = make_request(FAULT_SYMBOL, kind);
+    request.codeword = codeword;
+    request.sym_a    = symbol;
+    request.value    = value;
+    symbol_q.push_back(request);
+  endfunction
+
+  function void two_symbols(int unsigned codeword, int unsigned sym_a, int unsigned sym_b,
+                            snz_tb_flit_kind_e kind);
+    fault_t request;
+    if (!need_fec("two_symbols")) return;
+    if (codeword >= 4 || sym_a >= 64 || sym_b >= 64 || sym_a == sym_b) begin
+      snz_tb_log::fail($sformatf("%s: two_symbols in codeword %0d symbols %0d and %0d",
+                                 name, codeword, sym_a, sym_b));
+      return;
+    end
+    request          = make_request(FAULT_TWO_SYMBOLS, kind);
+    request.codeword = codeword;
+    request.sym_a    = sym_a;
+    request.sym_b    = sym_b;
+    symbol_q.push_back(request);
+  endfunction
+
+  function void lane_flit(int unsigned logical_lane, snz_tb_flit_kind_e kind);
+    fault_t request;
+    if (!need_fec("lane_flit")) return;
+    if (logical_lane >= cfg.data_lanes) begin
+      snz_tb_log::fail($sformatf("%s: lane_flit on logical lane %0d of %0d", name, logical_lane, cfg.data_lanes));
+      return;
+    end
+    request       = make_request(FAULT_LANE, kind);
+    request.lane  = logical_lane;
+    symbol_q.push_back(request);
+  endfunction
+
+  // Requests still waiting for their flit
+  function int unsigned faults_pending();
+    return lose_q.size() + symbol_q.size();
+  endfunction
+
+  // A request never placed has tested nothing
+  function void faults_final();
+    snz_tb_log::check(faults_pending() == 0,
+                      $sformatf("%s: %0d fault request(s) never placed", name, faults_pending()));
+  endfunction
+
+  function bit kind_match(snz_tb_flit_kind_e kind, snz_tb_flit f);
+    bit is_new;
+    is_new = f.slot_count != 0 && f.seq9() == fec_next;
+    case (kind)
+      FLIT_ANY:    return 1'b1;
+      FLIT_DATA:   return is_new;
+      FLIT_REPLAY: return f.slot_count != 0 && !is_new;
+      FLIT_IDLE:   return f.slot_count == 0;
+      FLIT_NAK:    return f.nak_valid;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  // Logical lane of a flit byte (the beat is the byte's 512-bit quarter)
+  function int unsigned byte_lane(int unsigned byte_index);
+    return (byte_index % (4 * cfg.data_lanes)) / 4;
+  endfunction
+
+  static function bit [2047:0] symbol_pattern(int unsigned codeword, int unsigned symbol, bit [7:0] value);
+    bit [2047:0] pattern;
+    pattern = '0;
+    pattern[8*(4*symbol+codeword)+:8] = value;
+    return pattern;
+  endfunction
+
+  function bit [2047:0] lane_pattern(int unsigned logical_lane);
+    bit [2047:0] pattern;
+    pattern = '0;
+    for (int k = 0; k < int'(cfg.beats); k++) pattern[512*k+32*logical_lane+:32] = '1;
+    return pattern;
+  endfunction
+
+  // The far decoder's view of this flit with the pattern added, and the
+  // logical lanes of the symbols it corrects
+  function outcome_e classify(bit [2047:0] pattern, output int unsigned lanes [$]);
+    bit [2047:0] damaged;
+    bit [2047:0] fixed;
+    bit [2047:0] original;
+    bit [7:0]    status;
+    bit [23:0]   positions;
+    bit          uncorrectable;
+    lanes.delete();
+    damaged = window ^ pattern;
+    snz_tb_fec_decode(damaged, fixed, status, positions);
+    uncorrectable = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      if (status[2*c+:2] == FEC_CORRECTED) lanes.push_back(byte_lane(4 * positions[6*c+:6] + c));
+      if (status[2*c+:2] == FEC_UNCORRECTABLE) uncorrectable = 1'b1;
+    end
+    if (uncorrectable) return OUTCOME_UNCORRECTABLE;
+    fixed[1919:1856]    = '0;
+    original            = window;
+    original[1919:1856] = '0;
+    if (snz_tb_crc32(fixed[2015:0]) != fixed[2047:2016]) return OUTCOME_BAD_CRC;
+    if (fixed != original) return OUTCOME_UNDETECTED;
+    return lanes.size() != 0 ? OUTCOME_CORRECTED : OUTCOME_CLEAN;
+  endfunction
+
+  // Two symbol errors in one codeword that the far adapter must find bad
+  function bit bad_pattern(int codeword, int sym_a, int sym_b, output bit [2047:0] pattern);
+    int unsigned lanes [$];
+    outcome_e    outcome;
+    repeat (32) begin
+      int unsigned c;
+      int unsigned a;
+      int unsigned b;
+      c = codeword >= 0 ? codeword : fault_rng.range(0, 3);
+      a = sym_a >= 0 ? sym_a : fault_rng.range(0, 63);
+      b = sym_b >= 0 ? sym_b : fault_rng.range(0, 62);
+      if (sym_b < 0 && b >= a) b++;
+      pattern = symbol_pattern(c, a, 8'(fault_rng.range(1, 255))) ^ symbol_pattern(c, b, 8'(fault_rng.range(1, 255)));
+      outcome = classify(pattern, lanes);
+      if (outcome == OUTCOME_UNCORRECTABLE || outcome == OUTCOME_BAD_CRC) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void fec_choose_faults(snz_tb_flit f);
+    bit          bad;
+    bit          is_data;
+    int unsigned send;
+    bit [2047:0] pattern;
+    corrupt_now = 1'b0;
+    is_data     = f.slot_count != 0;
+    send        = is_data && f.seq9() != fec_next ? fec_sent_count[f.seq9()] : 0;
+    bad         = 1'b0;
+
+    // Losses
+    for (int i = 0; i < lose_q.size(); i++) begin
+      bit hit;
+      if (lose_q[i].fault == FAULT_LOSE_DATA) begin
+        hit = is_data && lose_q[i].seq == f.seq9() && lose_q[i].send == send;
+      end else begin
+        hit = kind_match(lose_q[i].kind, f);
+      end
+      if (!hit) continue;
+      bad = 1'b1;
+      if (lose_q[i].fault == FAULT_LOSE_NEXT && lose_q[i].count > 1) begin
+        lose_q[i].count--;
+      end else begin
+        lose_q.delete(i);
+        i--;
+      end
+    end
+    if (lose_ppm != 0 && (is_data || !lose_data_only) && fault_rng.ppm(lose_ppm)) bad = 1'b1;
+    if (bad) begin
+      if (!bad_pattern(-1, -1, -1, pattern)) begin
+        snz_tb_log::fail($sformatf("%s: no two-symbol error found that makes the flit bad", name));
+        return;
+      end
+      place(f, pattern, 1'b1, 1'b0);
+      return;
+    end
+
+    // One symbol request
+    foreach (symbol_q[i]) begin
+      fault_t request;
+      if (!kind_match(symbol_q[i].kind, f)) continue;
+      request = symbol_q[i];
+      symbol_q.delete(i);
+      case (request.fault)
+        FAULT_SYMBOL: begin
+          pattern = symbol_pattern(request.codeword, request.sym_a, request.value);
+          place(f, pattern, 1'b0, 1'b1);
+        end
+        FAULT_TWO_SYMBOLS: begin
+          if (!bad_pattern(request.codeword, request.sym_a, request.sym_b, pattern)) begin
+            snz_tb_log::fail($sformatf("%s: two_symbols in codeword %0d symbols %0d and %0d never made a bad flit",
+                                       name, request.codeword, request.sym_a, request.sym_b));
+            return;
+          end
+          place(f, pattern, 1'b1, 1'b0);
+        end
+        default: begin
+          place(f, lane_pattern(request.lane), 1'b0, 1'b0);
+        end
+      endcase
+      break;
+    end
+  endfunction
+
+  // Flips into the PHY, and the counts of what the far decoder will see. A
+  // single symbol error must be corrected, and a loss must be bad.
+  function void place(snz_tb_flit f, bit [2047:0] pattern, bit want_bad, bit want_good);
+    int unsigned lanes [$];
+    outcome_e    outcome;
+    bit          bad;
+    outcome = classify(pattern, lanes);
+    bad     = outcome == OUTCOME_UNCORRECTABLE || outcome == OUTCOME_BAD_CRC;
+    if (outcome == OUTCOME_UNDETECTED || outcome == OUTCOME_CLEAN || (want_bad && !bad) || (want_good && bad)) begin
+      snz_tb_log::fail($sformatf("%s: fault on flit %0d would be %s at the far decoder", name, f.seq9(),
+                                 outcome.name()));
+      return;
+    end
+    for (int k = 0; k < int'(cfg.beats); k++) begin
+      for (int l = 0; l < int'(cfg.data_lanes); l++) begin
+        if (pattern[512*k+32*l+:32] != '0) begin
+          if (!flip_add(window_time + k, used[l], pattern[512*k+32*l+:32])) return;
+        end
+      end
+    end
+    foreach (lanes[i]) fec_corrected_lane[lanes[i]]++;
+    last_outcome    = outcome;
+    last_fault_time = window_time;
+    if (bad) begin
+      corrupt_now = 1'b1;
+      corrupted++;
+      if (f.slot_count == 0) fec_bad_idle++;
+      else fec_bad_data++;
+      if (f.slot_count != 0 && f.seq9() == fec_next) fec_bad_new++;
+      if (f.slot_count != 0 && f.seq9() != fec_next) fec_bad_replay++;
+      if (f.nak_valid) fec_bad_nak++;
+      if (outcome == OUTCOME_UNCORRECTABLE) fec_bad_uncorrectable++;
+      else fec_bad_after_correction++;
+    end else begin
+      fec_corrected_inj += lanes.size();
+      fec_corrected_flits++;
     end
   endfunction
 

@@ -89,10 +89,16 @@ interface snz_tb_phy_if (
   int unsigned       seed;
   int unsigned       errors_injected;
 
-  // Targeted corruption: one bit of the word sent on flip_lane[i] in clock
-  // flip_cycle[i] is inverted on its way through
+  // Random bit errors per bit on every used lane, with gaps drawn between
+  // error bits (0 for none)
+  real               ber;
+
+  // Targeted corruption: the bits set in flip_mask[i] of the word sent on
+  // flip_lane[i] in clock flip_cycle[i] are inverted on its way through. A
+  // zero mask inverts bit 0, as requests without a mask always did.
   longint            flip_cycle [1024];
   int unsigned       flip_lane [1024];
+  logic [31:0]       flip_mask [1024];
   int unsigned       flip_count;
   int unsigned       flips_applied;
 endinterface

@@ -25,7 +25,12 @@ module snz_tb_phy #(
   logic [31:0] rx_word;
   int unsigned error_lane;
   int unsigned error_bit;
-  longint      flip_word [LANES];
+  logic [31:0] flip_bits [LANES];
+  logic [31:0] ber_bits [LANES];
+  logic [63:0] ber_state;
+  real         ber_rate;
+  longint      ber_next;
+  longint      ber_span;
 
   initial begin
     for (int l = 0; l < LANES; l++) begin
@@ -34,7 +39,12 @@ module snz_tb_phy #(
       end
     end
     rng_state       = 32'h1;
+    ber_state       = 64'h1;
+    ber_rate        = 0.0;
+    ber_next        = 0;
+    pif.ber         = 0.0;
     pif.flip_count  = 0;
+    for (int i = 0; i < 1024; i++) pif.flip_mask[i] = '0;
     pif.flips_applied = 0;
     pif.rx          = '0;
     pif.sb_rx_valid = 1'b0;
@@ -51,10 +61,25 @@ module snz_tb_phy #(
     return x;
   endfunction
 
+  // Error-free bits ahead of the next error bit, geometric at the set rate
+  function automatic longint ber_gap(real rate);
+    logic [63:0] x;
+    real         uniform;
+    x = ber_state;
+    x ^= x >> 12;
+    x ^= x << 25;
+    x ^= x >> 27;
+    ber_state = x;
+    uniform   = (real'(x[63:32]) + 0.5) / 4294967296.0;
+    if (rate >= 1.0) return 0;
+    return longint'($floor($ln(uniform) / $ln(1.0 - rate)));
+  endfunction
+
   always @(posedge pif.clk) begin
     now = snz_tb_pkg::snz_tb_cycle;
     if (now == 0) begin
       rng_state = pif.seed | 32'h1;
+      ber_state = {pif.seed, 32'h5EED_B17E} ^ 64'h9E37_79B9_7F4A_7C15;
     end
 
     for (int l = 0; l < LANES; l++) begin
@@ -71,12 +96,30 @@ module snz_tb_phy #(
       end
     end
 
-    // Word of each lane that a flip request hits in this clock
-    for (int l = 0; l < LANES; l++) flip_word[l] = -1;
+    // Random bit errors, counted through the used lanes in order
+    for (int l = 0; l < LANES; l++) ber_bits[l] = '0;
+    if (pif.ber > 0.0 && pif.error_lanes != 0) begin
+      if (pif.ber != ber_rate) begin
+        ber_rate = pif.ber;
+        ber_next = ber_gap(ber_rate);
+      end
+      ber_span = 32 * longint'(pif.error_lanes);
+      while (ber_next < ber_span) begin
+        ber_bits[ber_next/32][ber_next%32] = 1'b1;
+        pif.errors_injected++;
+        ber_next += 1 + ber_gap(ber_rate);
+      end
+      ber_next -= ber_span;
+    end else begin
+      ber_rate = 0.0;
+    end
+
+    // Bits of each lane that flip requests hit in this clock
+    for (int l = 0; l < LANES; l++) flip_bits[l] = '0;
     for (int unsigned i = 0; i < pif.flip_count; i++) begin
       if (pif.flip_lane[i] < LANES
           && (32 * (now + 1) - longint'(pif.delay_bits[pif.flip_lane[i]])) / 32 == pif.flip_cycle[i]) begin
-        flip_word[pif.flip_lane[i]] = pif.flip_cycle[i];
+        flip_bits[pif.flip_lane[i]] |= pif.flip_mask[i] == '0 ? 32'h1 : pif.flip_mask[i];
       end
     end
 
@@ -93,8 +136,8 @@ module snz_tb_phy #(
           rx_word = pair[shift+:32];
         end
       end
-      if (pos >= 0 && flip_word[l] == word) begin
-        rx_word[0] = ~rx_word[0];
+      if (pos >= 0 && flip_bits[l] != '0) begin
+        rx_word ^= flip_bits[l];
         pif.flips_applied++;
       end
       if (pif.stuck[l]) begin
@@ -103,6 +146,7 @@ module snz_tb_phy #(
       if (l == error_lane) begin
         rx_word[error_bit] = ~rx_word[error_bit];
       end
+      rx_word ^= ber_bits[l];
       pif.rx[l] <= rx_word;
     end
   end

@@ -29,6 +29,16 @@ package snz_tb_pkg;
   import "DPI-C" function void snz_tb_fec_decode(input bit [2047:0] flit, output bit [2047:0] corrected,
                                                  output bit [7:0] status, output bit [23:0] positions);
 
+  // Flits the lane monitor can corrupt on their way through the PHY. A data
+  // flit is new or a replay, and any flit can carry a NAK run.
+  typedef enum int unsigned {
+    FLIT_ANY,
+    FLIT_DATA,
+    FLIT_REPLAY,
+    FLIT_IDLE,
+    FLIT_NAK
+  } snz_tb_flit_kind_e;
+
   localparam bit [31:0] ALIGN_MARKER = 32'hB4E1_7C2D;
   localparam int unsigned MAX_PORTS  = 4;
   localparam int unsigned MAX_LANES  = 68;
@@ -157,7 +167,13 @@ package snz_tb_pkg;
     int unsigned seed;
     bit          cxs_check;
 
-    function new(bit is_small, int unsigned run_seed);
+    // FEC mode of die A (and die B unless fec_far differs), and its limits
+    bit          fec;
+    bit          fec_far;
+    int unsigned slot_limit;
+    int unsigned seq_modulo;
+
+    function new(bit is_small, int unsigned run_seed, bit fec_mode = 1'b0, bit fec_far_mode = 1'b0);
       this.is_small = is_small;
       ports         = is_small ? 2 : 4;
       cxs_bytes     = is_small ? 32 : 64;
@@ -174,6 +190,28 @@ package snz_tb_pkg;
       pool_slots    = is_small ? 512 : 1024;
       seed          = run_seed;
       cxs_check     = 1'b1;
+      fec           = fec_mode;
+      fec_far       = fec_far_mode;
+      slot_limit    = 14;
+      seq_modulo    = 256;
+      if (fec) begin
+        retry_depth = is_small ? 64 : 256;
+        slot_limit  = 13;
+        seq_modulo  = 512;
+      end
+    endfunction
+
+    // FEC mode of the adapter that transmits on die d's lanes
+    function bit die_fec(int unsigned d);
+      return d == 0 ? fec : fec_far;
+    endfunction
+
+    function string build_name();
+      string name;
+      name = is_small ? "small" : "large";
+      if (fec && fec_far) name = {name, "_fec"};
+      else if (fec || fec_far) name = {name, "_mix"};
+      return name;
     endfunction
 
     // CXSCNTL field positions

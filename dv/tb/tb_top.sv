@@ -4,7 +4,9 @@
 // =============================================================================
 
 module tb_top #(
-  parameter bit SMALL = 1'b1
+  parameter bit SMALL   = 1'b1,
+  parameter bit FEC     = 1'b0,
+  parameter bit FEC_FAR = FEC
 );
   import snz_tb_pkg::*;
 
@@ -92,7 +94,14 @@ module tb_top #(
     logic [LANES-1:0][31:0]               tx_lane;
     logic [LANES-1:0][31:0]               rx_lane;
 
+    // Released builds leave FEC at the top's default, so that they
+    // instantiate the adapter exactly as before
+    localparam bit DIE_FEC = d == 0 ? FEC : FEC_FAR;
+
     snz_d2d_top #(
+`ifdef SNZ_TB_FEC
+      .FEC   (DIE_FEC),
+`endif
       .SMALL (SMALL)
     ) u_dut (
       .i_clk                 (clk),
@@ -260,8 +269,11 @@ module tb_top #(
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";
-    cfg = new(SMALL, seed);
-    $display("tb_top: %s build, test %s, seed %0d", SMALL ? "small" : "large", test_name, seed);
+`ifndef SNZ_TB_FEC
+    if (FEC || FEC_FAR) $fatal(1, "tb_top: FEC set in a build without SNZ_TB_FEC");
+`endif
+    cfg = new(SMALL, seed, FEC, FEC_FAR);
+    $display("tb_top: %s build, test %s, seed %0d", cfg.build_name(), test_name, seed);
 
     #1;
     env = new(cfg);
