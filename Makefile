@@ -32,7 +32,7 @@ VLINT      := rtl/lint/waivers.vlt
 UNITS      := cxs_ingress cxs_egress packer unpacker lane link fec selftest
 TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
-.PHONY: all lint lint-fec format-check elab test test-unit test-top coverage coverage-report regress model mutants clean
+.PHONY: all lint format-check elab test test-unit test-top coverage coverage-report regress model mutants clean
 
 all: lint elab test
 
@@ -45,22 +45,10 @@ lint: $(addprefix lint-,$(BUILDS) $(FEC_BUILDS))
 format-check:
 	VERIBLE_FORMAT=$(VERIBLE) scripts/check_format.sh
 
-lint-%: format-check lint-fec
+lint-%: format-check
 	$(VERILATOR) --lint-only -Wall $(VLINT) -f $(RTL_F) --top-module $(TOP) -GSMALL=$(SMALL_$*) \
 	  $(if $(FEC_$*),-GFEC=$(FEC_$*))
 	$(SLANG) --quiet -f $(RTL_F) --top $(TOP) -G SMALL=$(SMALL_$*) $(if $(FEC_$*),-G FEC=$(FEC_$*))
-
-# The FEC units are not instantiated by the top level yet, so they are linted
-# as tops of their own
-FEC_RTL    := rtl/common/snz_pkg.sv rtl/fec/snz_fec_pkg.sv rtl/fec/snz_fec_enc.sv rtl/fec/snz_fec_dec.sv
-
-lint-fec: format-check
-	$(VERILATOR) --lint-only -Wall $(VLINT) $(FEC_RTL) --top-module snz_fec_enc
-	$(VERILATOR) --lint-only -Wall $(VLINT) $(FEC_RTL) --top-module snz_fec_dec -GSMALL=0
-	$(VERILATOR) --lint-only -Wall $(VLINT) $(FEC_RTL) --top-module snz_fec_dec -GSMALL=1
-	$(SLANG) --quiet $(FEC_RTL) --top snz_fec_enc
-	$(SLANG) --quiet $(FEC_RTL) --top snz_fec_dec -G SMALL=0
-	$(SLANG) --quiet $(FEC_RTL) --top snz_fec_dec -G SMALL=1
 
 # -----------------------------------------------------------------------------
 # Elaboration checks

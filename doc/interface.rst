@@ -30,6 +30,10 @@ Ingress queue per port   112 slots     80 slots
 The parameter ``CXS_CHECK`` (default 1) enables the parity checks on the CXS
 inputs. Check bits are driven on every output whatever its value.
 
+The parameter ``FEC`` (default 0) builds FEC mode (section 13) into either
+build. The ports are the same with either value. The values that change with
+``FEC`` are given in section 13.2.
+
 2.2 Clocks and resets
 =====================
 
