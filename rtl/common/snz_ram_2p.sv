@@ -66,6 +66,8 @@ module snz_ram_2p #(
       end
     end
 
+    // The read data is taken to hold while ren_in is low, which the macro's
+    // Liberty file does not state. Mask bits at 1 are written.
     for (genvar t = 0; t < TILES; t++) begin : g_tile
       logic tile_we;
       logic tile_re;
