@@ -168,6 +168,28 @@ The known weaknesses are listed below.
        would not be found by comparing them. The only outside values are
        those of the example of section 13.4.5, which the self-test checks.
        No published vectors exist for this code.
+   * - FEC receive link layer, flit cycle of the small build
+     - snz_link_rx_fec has no tick input. Its flit cycle follows the arriving
+       flits and is continued by a four-clock count while none arrive, and the
+       small build is told apart by its window of 64. When the arrivals change
+       phase, as after a retrain, two deliveries can fall within four clocks
+       once.
+   * - FEC receive link layer, delivery at a link down
+     - The delivery output is registered, as in snz_link_rx, so a flit
+       delivered in the last clock with the link up is shown in the first
+       clock with it down. The unpacker takes no flit while the link is down.
+   * - FEC receive link layer, good flits during a retrain
+     - A good flit that arrives during a retrain is counted by the rules of
+       section 13.5 (for example in CORRECTED_FLITS), while a bad flit after
+       the first clock of the retrain is not, as the first-good-flit rule of
+       snz_link_rx gives. Section 13.7 leaves both out of the lane correction
+       scores.
+   * - Register-file macros
+     - snz_ram_2p drives ``wen_in``, ``ren_in`` and ``wmask_in`` of the
+       register-file macros active high and takes the read data to hold while
+       ``ren_in`` is low. The macros' Liberty files state neither, and the
+       platform's Verilog of these macros has the ports of a one-port RAM.
+       The models in ``syn/models`` follow the same reading.
    * - Unit testbenches
      - The unit testbenches were written together with their units, and their
        expected values come from models written from the unit design. Only the
