@@ -181,11 +181,12 @@ module snz_link_fsm
     o_tx_msg.flags.done  = my_done;
     o_tx_msg.flags.full  = full_r;
     o_tx_msg.flags.round = round_r;
-    o_tx_msg.flags.fec   = FEC;
     o_tx_msg.tag         = my_tag_r;
     o_tx_msg.echo        = far_tag_valid_r ? far_tag_r : 8'h00;
     o_tx_msg.ack         = 8'(far_level_r);
     o_tx_msg.payload     = my_payload;
+
+    o_tx_msg.flags.upper[FLAG_FEC] = FEC;
   end
 
   // ---------------------------------------------------------------------------
@@ -225,7 +226,8 @@ module snz_link_fsm
   assign far_restart = rx_hello && (up_state || (train_state && hello_new));
 
   // A FEC build takes no HELLO of the other mode and goes down instead
-  assign mode_mismatch = FEC && (state_r == LINK_HANDSHAKE) && rx_hello && !i_rx_msg.flags.fec;
+  assign mode_mismatch = FEC && (state_r == LINK_HANDSHAKE) && rx_hello
+                      && !i_rx_msg.flags.upper[FLAG_FEC];
 
   // ---------------------------------------------------------------------------
   // Lane map check

@@ -15,6 +15,7 @@ package snz_link_pkg;
   localparam int unsigned LEVEL_W       = 4;
   localparam logic [7:0]  CRC8_POLY     = 8'h07;
   localparam logic [7:0]  CRC8_INIT     = 8'hFF;
+  localparam int unsigned FLAG_FEC      = 0;
   // verilog_format: on
 
   typedef enum logic [7:0] {
@@ -28,10 +29,11 @@ package snz_link_pkg;
     MSG_RETRAIN    = 8'h07
   } msg_kind_e;
 
-  // Bit 3 carries the mode in FEC builds and is 0 in the others
+  // The upper bits are flag bits 7 to 3, and bit 3 (FLAG_FEC) carries the
+  // mode in FEC builds. They stay one field so that a CRC-mode build keeps
+  // its released netlist.
   typedef struct packed {
-    logic [3:0] reserved;
-    logic       fec;
+    logic [4:0] upper;
     logic       round;
     logic       full;
     logic       done;
