@@ -116,6 +116,7 @@ module snz_link_rx_fec_window
   nak_run_t [NAK_RUNS-1:0]            queue_nxt;
   logic [QUEUE_W-1:0]                 queue_count_r;
   logic [QUEUE_W-1:0]                 queue_count_nxt;
+  logic                               nak_valid_r;
 
   // ---------------------------------------------------------------------------
   // Arriving flit
@@ -322,17 +323,21 @@ module snz_link_rx_fec_window
     end
   end
 
+  // The queue head's valid leaves from its own flop, because the transmitter
+  // turns it into the pop of the same clock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_r       <= '0;
       queue_count_r <= '0;
+      nak_valid_r   <= 1'b0;
     end else begin
       queue_r       <= queue_nxt;
       queue_count_r <= queue_count_nxt;
+      nak_valid_r   <= queue_count_nxt != '0;
     end
   end
 
-  assign o_nak_valid = queue_count_r != '0;
+  assign o_nak_valid = nak_valid_r;
   assign o_nak       = queue_r[0];
 
   // ---------------------------------------------------------------------------
@@ -410,6 +415,10 @@ module snz_link_rx_fec_window
   snz_link_rx_fec_queue_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(queue_count_r) <= NAK_RUNS);
+
+  snz_link_rx_fec_nak_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_nak_valid == (queue_count_r != '0));
 
   snz_link_rx_fec_queue_runs_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
