@@ -148,11 +148,26 @@ if {[llength $unit_outputs] > 0} {
 # An acknowledge frees its retry entry in the clock it arrives and that entry
 # can be written in the same clock, which the 128-clock round trip needs, and
 # a NAK blocks the take of its own clock so that the one-port buffer can read.
+# The transmit link layer of FEC mode keeps the same payload ready.
+#
+# Covered bits from the FEC transmit link layer into the encoder. The idle
+# flit payload is cleared behind the header register, as in snz_link_tx,
+# because the take is known too late to drive the whole flit width, and the
+# encoder's first stage has the rest of the clock.
+#
+# NAK take from the FEC transmit link layer into the receive link layer. The
+# head run leaves the NAK send queue in the clock its header takes it, so the
+# flit of the next clock carries the next run.
 set unit_exceptions {
-  snz_cxs_egress  o_str_pop         out  750
-  snz_unpacker    i_str_pop         in   750
-  snz_link_tx     o_pay_ready       out  667
-  snz_packer      i_pay_ready       in   667
+  snz_cxs_egress   o_str_pop         out  750
+  snz_unpacker     i_str_pop         in   750
+  snz_link_tx      o_pay_ready       out  667
+  snz_link_tx_fec  o_pay_ready       out  667
+  snz_packer       i_pay_ready       in   667
+  snz_link_tx_fec  o_cover           out  350
+  snz_fec_enc      i_cover           in   350
+  snz_link_tx_fec  o_nak_take        out  500
+  snz_link_rx_fec  i_nak_take        in   500
 }
 
 proc snz_ports_named {ports name} {
