@@ -250,3 +250,30 @@ The known weaknesses are listed below.
    * - review_quantum_shares, quanta far apart
      - At quanta far apart only port 0 is checked, and only against a lower
        bound of 0.9 times its quantum share.
+   * - FEC transmit link layer, flits at a retrain
+     - snz_link_tx_fec lets a flit that has entered its CRC stages leave them
+       when a retrain starts, where snz_link_tx drops it, because the encoder
+       needs every flit exactly three clocks after its covered bits (section
+       13.9.1). Such a flit leaves up to three clocks into the retrain and the
+       encoder adds one clock, which the lane drain of the retrain request step
+       covers. This was found by reading the encoder and has not been run at
+       the top level.
+   * - FEC transmit link layer, replay choice in the small build
+     - A replay flit is chosen in the clock its row is read and is not
+       recalled. In the small build the row can be read up to three clocks
+       before its tick, so a timer replay that falls due in between goes in
+       the flit cycle after it instead of ahead of it.
+   * - FEC transmit link layer, skipped numbers
+     - Numbers of a queued run are skipped against the registered far
+       acknowledge, so an acknowledge that arrives in the clock of the read is
+       seen one clock late and its flit can still be replayed once. The
+       receiver drops it as a duplicate.
+   * - FEC transmit link layer, freed runs
+     - The run behind the head is checked beside it, so a wholly acknowledged
+       head run leaves without a flit cycle. When two runs in a row are freed,
+       or the last queued run is freed, one flit cycle carries an idle flit.
+   * - FEC transmit link layer, timer expiry stopped by an acknowledge
+     - The timer replay row is read on the registered expiry compare. When an
+       acknowledge that advances arrives in that clock, it clears the timer and
+       no expiry is counted, but the read has already taken the retry buffer
+       port, so that clock takes no new data flit and the row is discarded.
