@@ -265,11 +265,6 @@ The known weaknesses are listed below.
        encoder adds one clock, which the lane drain of the retrain request step
        covers. This was found by reading the encoder and has not been run at
        the top level.
-   * - FEC transmit link layer, replay choice in the small build
-     - A replay flit is chosen in the clock its row is read and is not
-       recalled. In the small build the row can be read up to three clocks
-       before its tick, so a timer replay that falls due in between goes in
-       the flit cycle after it instead of ahead of it.
    * - FEC transmit link layer, skipped numbers
      - Numbers of a queued run are skipped against the registered far
        acknowledge, so an acknowledge that arrives in the clock of the read is

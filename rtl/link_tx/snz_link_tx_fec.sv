@@ -114,6 +114,8 @@ module snz_link_tx_fec
   // Replay queue
   logic                      run_live;
   logic [FEC_SEQ_W-1:0]      run_seq;
+  logic                      run_last;
+  logic                      run_sent;
   logic                      run_busy_nxt;
   logic                      run_queued;
   logic                      run_queued_head;
@@ -138,7 +140,7 @@ module snz_link_tx_fec
   // Replay reads
   logic                      send;
   logic                      send_replay;
-  logic                      row_free;
+  logic                      timer_sent;
   logic                      read_timer;
   logic                      read_run;
   logic                      retry_read;
@@ -146,6 +148,9 @@ module snz_link_tx_fec
   logic                      loaded_r;
   logic                      loaded_nxt;
   logic [FEC_SEQ_W-1:0]      loaded_seq_r;
+  logic [FEC_SEQ_W-1:0]      loaded_after_r;
+  logic                      loaded_timer_r;
+  logic                      loaded_last_r;
 
   // Flit selection
   logic                      clear_r;
@@ -290,9 +295,12 @@ module snz_link_tx_fec
     .i_outstanding     (outstanding_r),
     .i_oldest_nxt      (oldest_nxt),
     .i_outstanding_nxt (outstanding_nxt),
-    .i_take            (read_run),
     .o_live            (run_live),
     .o_seq             (run_seq),
+    .o_last            (run_last),
+    .i_sent            (run_sent),
+    .i_sent_after      (loaded_after_r),
+    .i_sent_last       (loaded_last_r),
     .o_busy_nxt        (run_busy_nxt),
     .o_queued          (run_queued),
     .o_queued_head     (run_queued_head),
@@ -318,10 +326,11 @@ module snz_link_tx_fec
   // the clock only selects the result
   assign timer_due_nxt = timer_clear ? (i_replay_timeout == '0) : (timer_count >= i_replay_timeout);
 
-  // One timer replay stays due until its row is read, and is dropped when
+  // One timer replay stays due until its flit is sent, and is dropped when
   // nothing is outstanding by then
-  assign timer_pending_nxt = active && !read_timer
-                          && ((timer_pending_r && (outstanding_r != '0)) || timer_expiry);
+  assign timer_pending_nxt = active
+                          && ((timer_pending_r && !timer_sent && (outstanding_r != '0))
+                              || timer_expiry);
 
   always_comb begin
     progress_nxt = progress_r || far_ack_advance;
@@ -350,33 +359,26 @@ module snz_link_tx_fec
   // ---------------------------------------------------------------------------
   // Replay reads
   // ---------------------------------------------------------------------------
-  // A replay flit is chosen in the clock its row is read, which is the clock
-  // before its flit cycle in the large build. The row waits in the read data
-  // until its tick. A loaded row is never recalled, so in the small build a
-  // timer replay that falls due after the read goes in the following flit.
+  // While a replay is due the row of the next replay flit is read in every
+  // clock, so the row sent at a tick is the one chosen in the clock before
+  // it, with the window of that clock. The row sent in a tick clock is left
+  // out of that clock's choice. No new data flit is taken while a replay is
+  // due, so the port is free for the reads.
   //
   // The timer row is read on the registered expiry compare. When an
   // acknowledge in the same clock stops the expiry, the row is read but not
   // loaded.
   assign send        = i_tick && active;
   assign send_replay = send && loaded_r;
-  assign row_free    = !loaded_r || send_replay;
+  assign timer_sent  = send_replay && loaded_timer_r;
+  assign run_sent    = send_replay && !loaded_timer_r;
 
-  assign read_timer = active && row_free && (timer_pending_r || timer_near)
-                   && (outstanding_r != '0);
-  assign read_run   = active && row_free && !read_timer && run_live;
+  assign read_timer = active && (outstanding_r != '0)
+                   && ((timer_pending_r && !timer_sent) || timer_near);
+  assign read_run   = active && !read_timer && run_live;
   assign retry_read = read_timer || read_run;
   assign read_seq   = read_timer ? oldest_r : run_seq;
-
-  always_comb begin
-    loaded_nxt = loaded_r && !send_replay;
-    if (retry_read) begin
-      loaded_nxt = read_run || timer_pending_r || timer_expiry;
-    end
-    if (!active) begin
-      loaded_nxt = 1'b0;
-    end
-  end
+  assign loaded_nxt = read_run || (read_timer && ((timer_pending_r && !timer_sent) || timer_expiry));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,7 +390,10 @@ module snz_link_tx_fec
 
   always_ff @(posedge i_clk) begin
     if (retry_read) begin
-      loaded_seq_r <= read_seq;
+      loaded_seq_r   <= read_seq;
+      loaded_after_r <= read_seq + 1'b1;
+      loaded_timer_r <= read_timer;
+      loaded_last_r  <= run_last;
     end
   end
 
@@ -700,7 +705,7 @@ module snz_link_tx_fec
 
   snz_link_tx_fec_loaded_row_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    loaded_r |-> read_load_r || $past(loaded_r && !send_replay));
+    loaded_r |-> read_load_r);
 
   snz_link_tx_fec_loaded_seq_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

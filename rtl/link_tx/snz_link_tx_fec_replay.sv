@@ -26,10 +26,13 @@ module snz_link_tx_fec_replay
   input  logic [FEC_SEQ_W-1:0]                 i_oldest_nxt,
   input  logic [FEC_SEQ_W-1:0]                 i_outstanding_nxt,
 
-  // Head run
-  input  logic                                 i_take,
+  // Head run: the number to read, and the run number sent in this clock
   output logic                                 o_live,
   output logic [FEC_SEQ_W-1:0]                 o_seq,
+  output logic                                 o_last,
+  input  logic                                 i_sent,
+  input  logic [FEC_SEQ_W-1:0]                 i_sent_after,
+  input  logic                                 i_sent_last,
   output logic                                 o_busy_nxt,
 
   // Events
@@ -109,13 +112,14 @@ module snz_link_tx_fec_replay
   logic                              head_valid_nxt;
   span_t                             head_r;
   span_t                             head_nxt;
+  logic                              head_left_valid;
+  span_t                             head_left;
   span_next_t                        head_next;
   logic                              head_live;
   logic                              second_valid;
   span_next_t                        second_next;
   logic                              second_live;
   logic                              use_second;
-  logic                              take_last;
 
   // Shift queue behind the head run
   span_t [QUEUE_RUNS-1:0]            queue_r;
@@ -186,35 +190,39 @@ module snz_link_tx_fec_replay
   // ---------------------------------------------------------------------------
   // Head run against the window
   // ---------------------------------------------------------------------------
+  // A read only loads the row. The run moves on when its number is sent, and
+  // the number sent in this clock is left out of this clock's read, so that
+  // a row read before a later tick can be read again with the window of the
+  // clock before that tick.
+  //
   // The window is the registered one, so an acknowledge in the clock of the
   // read itself is not seen. The run behind the head is checked beside it,
   // and serves the read when the head is wholly acknowledged, so that a
   // freed run leaves without costing a flit cycle.
-  assign head_next    = span_next(head_r, i_oldest, i_outstanding);
-  assign head_live    = head_valid_r && head_next.live;
+  assign head_left_valid = head_valid_r && !(i_sent && i_sent_last);
+  assign head_left.first = i_sent ? i_sent_after : head_r.first;
+  assign head_left.stop  = head_r.stop;
+
+  assign head_next    = span_next(head_left, i_oldest, i_outstanding);
+  assign head_live    = head_left_valid && head_next.live;
   assign second_valid = queue_count_r != '0;
   assign second_next  = span_next(queue_r[0], i_oldest, i_outstanding);
   assign second_live  = second_valid && second_next.live;
   assign use_second   = head_valid_r && !head_live && second_live;
 
-  assign o_live    = head_live || use_second;
-  assign o_seq     = head_live ? head_next.seq : second_next.seq;
-  assign take_last = head_live ? head_next.last : second_next.last;
+  assign o_live = head_live || use_second;
+  assign o_seq  = head_live ? head_next.seq : second_next.seq;
+  assign o_last = head_live ? head_next.last : second_next.last;
 
   // ---------------------------------------------------------------------------
   // Queue update
   // ---------------------------------------------------------------------------
   // Runs leaving in this clock: the head when it is freed or its last number
-  // is read, and the run behind it on the same terms when the head is freed.
+  // is sent, and the run behind it too when that one is freed as well.
   always_comb begin
     runs_out = 2'd0;
-    if (head_live) begin
-      runs_out = (i_take && take_last) ? 2'd1 : 2'd0;
-    end else if (head_valid_r) begin
-      runs_out = 2'd1;
-      if (second_valid && (!second_live || (i_take && take_last))) begin
-        runs_out = 2'd2;
-      end
+    if (head_valid_r && !head_live) begin
+      runs_out = (second_valid && !second_live) ? 2'd2 : 2'd1;
     end
   end
 
@@ -237,9 +245,8 @@ module snz_link_tx_fec_replay
     if (runs_out != 2'd0) begin
       head_valid_nxt = head_refill;
       head_nxt       = queue_r[runs_out-1'b1];
-    end
-    if (i_take && !take_last) begin
-      head_nxt.first = o_seq + 1'b1;
+    end else if (i_sent) begin
+      head_nxt.first = i_sent_after;
     end
     if (head_load_clip) begin
       head_valid_nxt = 1'b1;
@@ -327,9 +334,11 @@ module snz_link_tx_fec_replay
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_live |-> (FEC_SEQ_W'(o_seq - i_oldest) < i_outstanding));
 
-  snz_link_tx_fec_replay_take_live_a :
+  snz_link_tx_fec_replay_sent_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_live && active);
+    i_sent |-> head_valid_r && active
+            && (FEC_SEQ_W'(i_sent_after - head_r.first) <= FEC_SEQ_W'(head_r.stop - head_r.first))
+            && (i_sent_last == (i_sent_after == head_r.stop)));
 
   snz_link_tx_fec_replay_head_length_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up || i_retrain)
