@@ -113,7 +113,9 @@ module snz_link_tx_fec_replay
   span_t                             head_r;
   span_t                             head_nxt;
   logic                              head_left_valid;
-  span_t                             head_left;
+  span_t                             head_moved;
+  span_next_t                        head_stay_next;
+  span_next_t                        head_moved_next;
   span_next_t                        head_next;
   logic                              head_live;
   logic                              second_valid;
@@ -199,11 +201,15 @@ module snz_link_tx_fec_replay
   // read itself is not seen. The run behind the head is checked beside it,
   // and serves the read when the head is wholly acknowledged, so that a
   // freed run leaves without costing a flit cycle.
-  assign head_left_valid = head_valid_r && !(i_sent && i_sent_last);
-  assign head_left.first = i_sent ? i_sent_after : head_r.first;
-  assign head_left.stop  = head_r.stop;
+  //
+  // Both forms of the head are checked, so the tick only selects the result.
+  assign head_left_valid  = head_valid_r && !(i_sent && i_sent_last);
+  assign head_moved.first = i_sent_after;
+  assign head_moved.stop  = head_r.stop;
+  assign head_stay_next   = span_next(head_r, i_oldest, i_outstanding);
+  assign head_moved_next  = span_next(head_moved, i_oldest, i_outstanding);
+  assign head_next        = i_sent ? head_moved_next : head_stay_next;
 
-  assign head_next    = span_next(head_left, i_oldest, i_outstanding);
   assign head_live    = head_left_valid && head_next.live;
   assign second_valid = queue_count_r != '0;
   assign second_next  = span_next(queue_r[0], i_oldest, i_outstanding);
