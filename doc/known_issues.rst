@@ -94,8 +94,9 @@ The missing features and tests are listed below.
        payload slots, so it is found only once traffic runs (test
        health_idle_stuck_zero).
    * - Link manager unit testbench
-     - The link manager has no unit testbench in the repository. Its behaviour
-       is covered by the top-level tests only.
+     - The link manager testbench checks FEC mode only (section 12.5.3). The
+       behaviour of the link manager in CRC mode is covered by the top-level
+       tests only.
    * - Link unit testbench, bad-flit inputs
      - The link unit testbench leaves the bad-flit inputs of link_rx
        unconnected, so the bad-flit run is checked at the top level only.

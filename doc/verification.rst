@@ -909,6 +909,83 @@ was the lane of the example of section 13.4.5 and the others were on
 included, and failed 10,297 checks, one for each encoder flit. Both ended
 with the failure count and a nonzero exit status.
 
+12.5.3 Link manager testbench
+-----------------------------
+
+``tb_link_mgr`` (``dv/unit/link_mgr``) checks FEC mode of the link manager.
+It is the unit ``link_mgr`` of ``scripts/run_unit.sh`` and runs in both
+builds with seed 1. Four link managers with the parameters of the build are
+connected in pairs by their sideband. Sides 0 and 1 are FEC builds, side 2
+is a FEC build and side 3 a ``FEC = 0`` build. The lane unit is replaced by
+a receiver that reports alignment as soon as its mode is ALIGN, and no lane
+fails the PRBS check. Registers are read and written through the APB port
+of each side.
+
+Only side 0 gets FEC events. The testbench drives them on random clocks and
+counts them in its own model, which also keeps the lane scores of section
+13.7 per counted flit. A report of the model is a lane correction run, and
+the link must then enter RETRAIN within 20 clocks and return to ACTIVE. The
+link manager takes a report into its state machine two clocks after its
+flit is scored, so the two flit cycles after a reporting flit are still
+scored by the model and their runs counted without a retrain (section
+5.9). After a retrain the testbench waits until the sideband of the link is
+quiet, because a local retrain request waits until the far side has been
+seen in ACTIVE. At the checkpoints of the table the score of every lane is
+compared with the model through a hierarchical reference.
+
+The tests are listed below.
+
+=======================  =====================================================================
+Test                     Stimulus and checks
+=======================  =====================================================================
+Reset values             BUILD of every side, the new registers at reset, IRQ_ENABLE bits 7
+                         and 28, and PSLVERR at the new addresses of the ``FEC = 0`` side
+                         and next to them on side 0
+Threshold register       Byte writes of LANE_CORRECTION_THRESHOLD
+Mode mismatch            Sides 0 and 1 reach ACTIVE. Side 2 counts MODE_MISMATCHES equal to
+                         LINK_DOWNS and raises interrupt bit 7, side 3 counts no link down,
+                         and neither leaves the handshake. Flag bit 3 of every sideband
+                         message, read from the sideband bytes
+Scores                   Scattered corrections with no run, one lane in about one counted
+                         flit in 9, a lane in every flit and in 60% of the flits, two lanes
+                         reaching 256 in one flit, thresholds 1 to 12, flits during a
+                         register retrain, threshold 0 with a score saturated at 65535,
+                         then threshold 65535
+Runs counted             LANE_CORRECTION_RUNS and RETRAINS against the model, BAD_FLIT_RUNS
+                         0, interrupt bit 28 set and cleared
+Counters                 The FEC counters, REPLAYS and CORRECTED_SYMBOLS of all 64 lanes
+                         against the model, NAKS_SENT and NAKS_RECEIVED 0, and clears
+=======================  =====================================================================
+
+With seed 1 the large build made 616 checks, with 122 lane correction
+runs and 58 retrains in the model, and the small build 637 checks, with 135
+runs and 65 retrains, and none failed (``make unit-link_mgr-large`` and
+``make unit-link_mgr-small``).
+
+Five scratch copies of the link manager, each with one fault, were run once
+in the large build. Built as above, every copy failed. Four stopped at an
+assertion of the link manager, and the copy that capped the REPLAYS
+increment at 1 failed the REPLAYS check of the testbench. Built again with
+``SYNTHESIS`` defined, so without the assertions, the copies gave the
+results below.
+
+==========================================================  ===============
+Fault                                                       Failed checks
+==========================================================  ===============
+A falling score compared with ``>=`` instead of ``>``        2
+Reported lanes not cleared at the end of a run              24
+At most one corrected symbol counted per lane and flit      8
+The HELLO latched on a mode mismatch                        None
+==========================================================  ===============
+
+The first fault failed only once the threshold boundary test was added,
+which was written for it. The last is seen only by the assertion
+``snz_fsm_mode_mismatch_no_tag``, because the link goes down in either
+case and the latched tag is cleared before the next handshake.
+
+The testbench does not cover a counter clear in the same clock as an
+increment, the counter maxima, or the link manager in CRC mode.
+
 12.6 Continuous integration
 ===========================
 

@@ -19,8 +19,14 @@ Module                   Function
 ``snz_link_sideband``    Message framing and CRC-8
 ``snz_link_apb``         APB4 slave and clock-domain bridge
 ``snz_link_regs``        Registers in the ``i_clk`` domain
+``snz_link_fec_regs``    Registers of FEC mode, inside ``snz_link_regs``
+``snz_link_lane_health`` Lane correction scores of FEC mode
 ``snz_link_pkg``         Message layout and register map
 =======================  ============================================
+
+The parameter ``FEC`` (default 0) of ``snz_link_mgr``, ``snz_link_fsm`` and
+``snz_link_regs`` builds FEC mode (section 5.9). The two FEC modules exist
+only when it is 1.
 
 5.2 Link states
 ===============
@@ -285,8 +291,8 @@ PPROT is not checked. ``o_irq`` is the registered interrupt of section 6.5.
 5.8 Verification
 ================
 
-The link manager has no testbench in the repository. A scratch harness
-outside the repository connected two link managers and two lane units back
+The testbench of the link manager in the repository checks FEC mode only
+(section 12.5.3). For CRC mode, a scratch harness outside the repository connected two link managers and two lane units back
 to back through a behavioral PHY with a random delay of 1 to 9 whole clocks
 plus a random bit offset per lane, stuck lanes per direction, and a 7-clock
 sideband delay. Each side sent numbered flits on every tick in DATA mode, and
@@ -311,3 +317,55 @@ in order:
   full training with credit initialization on both.
 
 Expected maps, counts and states were taken from the rules of this section.
+
+5.9 FEC mode
+============
+
+With ``FEC = 1`` the link manager implements sections 13.7, 13.8 and 13.10.
+It gains the ports below, which the top level ties to zero when ``FEC = 0``.
+
+==================  =====  ===================  =============================================
+Port                Dir    Type                 Description
+==================  =====  ===================  =============================================
+``i_fec_tx_event``  in     ``fec_tx_event_t``   Event pulses of the transmit link layer
+``i_fec_rx_event``  in     ``fec_rx_event_t``   Event pulses of the receive link layer, with
+                                                the logical lanes of the corrected symbols
+==================  =====  ===================  =============================================
+
+With ``FEC = 0`` the new logic is not generated and the new ports are
+unused, so the link manager keeps the logic of release 1.0. The sideband
+flags keep bits 7 to 3 as one field, and bit 3 is addressed inside it,
+because a new field would split the message flops of ``snz_link_sideband``
+into more cells.
+
+The state machine sets flag bit 3 of every message and checks it in every
+HELLO received in HANDSHAKE. A HELLO with the bit clear is not latched, and
+the state machine moves to LINK_DOWN in the next clock and restarts its
+timer, so a new handshake starts 64 clocks later. The mismatch is a
+one-clock pulse to the registers.
+
+``snz_link_lane_health`` keeps one 16-bit score per data lane in three
+register stages. The first registers the receive event and the threshold,
+together with the threshold less 8. The second updates every score and
+compares the score from before the update with the threshold, so the
+16-bit compare and the addition run side by side. The third ORs the lanes
+that reached the threshold and have not yet reported into the report flop.
+A flit is scored when the state is ACTIVE in the clock of the update, and
+every score is cleared in any other state. The report reaches the state
+machine three clocks after the event arrives, and the state machine enters
+RETRAIN one clock later, so the two flit cycles after the reporting flit
+are still scored. A run that they report is counted in
+LANE_CORRECTION_RUNS but starts no retrain of its own, as a bad-flit run in
+the first clock of RETRAIN does. The report is ORed with ``i_rx_bad_run``
+into the retrain request of the state machine, and the register block
+counts the two separately.
+
+``snz_link_fec_regs`` holds LANE_CORRECTION_THRESHOLD, the nine counters
+from 0x128 and CORRECTED_SYMBOLS. It registers every event once, as the
+rest of the register block does, so its counters follow the timing of
+section 6.4. The corrected symbols are sorted by lane before that register,
+so each lane counter adds a registered increment of 0 to 4. Only the
+symbols of flits marked ``counted`` are counted. The block also registers
+the REPLAYS increment of 0 to 2, which replaces ``replay_start`` for
+REPLAYS in FEC builds, and the two new interrupt sources. A write to the
+threshold reaches the scores one clock after the write.

@@ -143,17 +143,21 @@ module snz_link_fec_regs
     end
   end
 
+  // The top bits of the count are checked apart from the addition, so the
+  // saturation does not wait for the carry out of the adder
   function automatic logic [COUNT_W-1:0] count_next(logic [COUNT_W-1:0] count,
                                                     logic [SYMBOL_CNT_W-1:0] inc, logic clear);
-    logic [COUNT_W:0]   sum;
+    logic               saturate;
     logic [COUNT_W-1:0] result;
-    sum = {1'b0, count} + (COUNT_W + 1)'(inc);
+    saturate = (&count[COUNT_W-1:SYMBOL_CNT_W])
+            && ((SYMBOL_CNT_W + 1)'(count[SYMBOL_CNT_W-1:0]) + (SYMBOL_CNT_W + 1)'(inc)
+                > (SYMBOL_CNT_W + 1)'(2 ** SYMBOL_CNT_W - 1));
     if (clear) begin
       result = COUNT_W'(inc);
-    end else if (sum[COUNT_W]) begin
+    end else if (saturate) begin
       result = '1;
     end else begin
-      result = sum[COUNT_W-1:0];
+      result = count + COUNT_W'(inc);
     end
     return result;
   endfunction

@@ -115,18 +115,19 @@ module snz_link_regs
     return result;
   endfunction
 
-  // REPLAYS of FEC builds, which rises by up to 2 in a clock
+  // REPLAYS of FEC builds, which rises by up to 2 in a clock. The top bits
+  // are checked apart from the addition, as in the FEC counters.
   function automatic logic [LINK_COUNT_W-1:0] replay_count_next(logic [LINK_COUNT_W-1:0] count,
                                                                 logic [1:0] inc, logic clear);
-    logic [LINK_COUNT_W:0]   sum;
+    logic                    saturate;
     logic [LINK_COUNT_W-1:0] result;
-    sum = {1'b0, count} + (LINK_COUNT_W + 1)'(inc);
+    saturate = (&count[LINK_COUNT_W-1:2]) && (3'(count[1:0]) + 3'(inc) > 3'd3);
     if (clear) begin
       result = LINK_COUNT_W'(inc);
-    end else if (sum[LINK_COUNT_W]) begin
+    end else if (saturate) begin
       result = '1;
     end else begin
-      result = sum[LINK_COUNT_W-1:0];
+      result = count + LINK_COUNT_W'(inc);
     end
     return result;
   endfunction

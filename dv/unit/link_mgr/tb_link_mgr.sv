@@ -637,6 +637,34 @@ module tb_link_mgr;
       compare_scores($sformatf("threshold %0d", t));
     end
 
+    // A threshold moved onto a score that then falls reports nothing, and one
+    // moved below it reports with the next counted flit
+    test_name = "threshold boundary";
+    set_threshold(256);
+    do begin
+      dead = $urandom_range(0, DATA_LANES - 1);
+    end while ((model_score[dead] != 0) || model_reported[dead]);
+    foreach (lanes_valid[c]) lanes_valid[c] = 1'b0;
+    lanes[0] = dead;
+    lanes[1] = 0;
+    lanes[2] = 0;
+    lanes[3] = 0;
+    lanes_valid[0] = 1'b1;
+    for (int f = 0; f < 13; f++) begin
+      drive_events(1'b1, lanes_valid, lanes, 1'b1, report);
+    end
+    lanes_valid[0] = 1'b0;
+    set_threshold(model_score[dead]);
+    drive_events(1'b1, lanes_valid, lanes, 1'b1, report);
+    check(!report, "model: a score falling from the threshold reports nothing");
+    repeat (20) @(negedge clk);
+    check(state[0] == LINK_ACTIVE, "no retrain from a score falling from the threshold");
+    compare_scores("score falling from the threshold");
+    set_threshold(model_score[dead] - 1);
+    drive_events(1'b1, lanes_valid, lanes, 1'b1, report);
+    check(report, "model: a score left at a lowered threshold reports");
+    expect_retrain(64, "threshold lowered onto a score");
+
     // Flits outside ACTIVE leave the scores at zero
     test_name = "outside ACTIVE";
     set_threshold(256);
