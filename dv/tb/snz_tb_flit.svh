@@ -1317,10 +1317,10 @@ class snz_tb_flit_source;
 
   bit [10:0]            slot_map [4][$];
   bit [127:0]           slot_data [4][$];
-  bit [7:0]             seq;
+  bit [8:0]             seq;
   longint               consumed [4];
-  bit [7:0]             seq_done;
-  bit [7:0]             seq_pending;
+  bit [8:0]             seq_done;
+  bit [8:0]             seq_pending;
   longint               consumed_done [4];
   longint               consumed_pending [4];
   bit [67:0]            failing;
@@ -1333,8 +1333,30 @@ class snz_tb_flit_source;
   bit                   corrupt_next;
   bit                   freeze_ack;
   bit                   freeze_freed;
-  bit [7:0]             frozen_ack;
+  bit [8:0]             frozen_ack;
   longint               frozen_freed [4];
+
+  // FEC mode: replays of sent flits, NAK runs to carry, and one spoiled
+  // field in the next idle flit (or the next replay) for the negative checks
+  typedef enum int unsigned {
+    SPOIL_NONE,
+    SPOIL_PARITY,
+    SPOIL_CRC,
+    SPOIL_EXT_RESERVED,
+    SPOIL_NAK_FIELDS,
+    SPOIL_NAK_COUNT,
+    SPOIL_NAK_BIT,
+    SPOIL_MAP13,
+    SPOIL_REPLAY_CONTENT
+  } spoil_e;
+
+  bit                   fec;
+  snz_tb_flit           sent_flits [512];
+  int unsigned          replay_q [$];
+  int unsigned          nak_first_q [$];
+  int unsigned          nak_count_q [$];
+  spoil_e               spoil;
+  longint               replays_sent;
 
   function new(snz_tb_cfg c, virtual snz_tb_phy_if p, snz_tb_model m, int unsigned die_index);
     cfg   = c;
@@ -1342,6 +1364,8 @@ class snz_tb_flit_source;
     model = m;
     die   = die_index;
     rng   = new(c.seed, 300 + die_index);
+    fec   = c.die_fec(die_index);
+    spoil = SPOIL_NONE;
     seq   = 0;
     seq_done    = 0;
     seq_pending = 0;
@@ -1388,28 +1412,80 @@ class snz_tb_flit_source;
     end
   endfunction
 
-  function bit [7:0] ack_value();
+  function bit [8:0] ack_value();
     if (freeze_ack) return frozen_ack;
-    return partner.seq_done - 8'd1;
+    return 9'((partner.seq_done + cfg.seq_modulo - 1) % cfg.seq_modulo);
+  endfunction
+
+  // Fresh acknowledge, NAK run and freed counts of every flit sent
+  function void fill_fresh(snz_tb_flit f);
+    bit [8:0] ack;
+    for (int s = 0; s < 4; s++) begin
+      f.freed[s] = s < int'(cfg.ports) ? 11'(freeze_freed ? frozen_freed[s] : partner.consumed_done[s]) : '0;
+    end
+    ack       = ack_value();
+    f.ack     = ack[7:0];
+    f.ack_msb = ack[8];
+    if (fec && nak_first_q.size() != 0) begin
+      f.nak_valid = 1'b1;
+      f.nak_first = 9'(nak_first_q.pop_front());
+      f.nak_count = 9'(nak_count_q.pop_front());
+    end
+  endfunction
+
+  function snz_tb_flit replay_flit(int unsigned number);
+    snz_tb_flit f;
+    snz_tb_flit first;
+    f     = new();
+    first = sent_flits[number];
+    fill_fresh(f);
+    f.slot_count = first.slot_count;
+    f.seq        = first.seq;
+    f.seq_msb    = first.seq_msb;
+    for (int i = 0; i < 14; i++) begin
+      f.map[i]   = first.map[i];
+      f.slots[i] = first.slots[i];
+    end
+    if (spoil == SPOIL_REPLAY_CONTENT) begin
+      f.slots[0][0] = ~f.slots[0][0];
+      spoil         = SPOIL_NONE;
+    end
+    replays_sent++;
+    return f;
+  endfunction
+
+  function void spoil_idle(snz_tb_flit f);
+    case (spoil)
+      SPOIL_EXT_RESERVED: f.ext_reserved[5] = 1'b1;
+      SPOIL_NAK_FIELDS: begin
+        f.nak_valid = 1'b0;
+        f.nak_first = 9'd3;
+      end
+      SPOIL_NAK_COUNT: begin
+        f.nak_valid = 1'b1;
+        f.nak_count = '0;
+      end
+      SPOIL_NAK_BIT: f.nak = 1'b1;
+      SPOIL_MAP13:   f.map[13] = 11'h004;
+      default: ;
+    endcase
   endfunction
 
   function snz_tb_flit build();
     snz_tb_flit  f;
     int unsigned used;
     int          first;
+    if (fec && replay_q.size() != 0) return replay_flit(replay_q.pop_front());
     f = new();
-    for (int s = 0; s < 4; s++) begin
-      f.freed[s] = s < int'(cfg.ports) ? 11'(freeze_freed ? frozen_freed[s] : partner.consumed_done[s]) : '0;
-    end
-    f.ack = ack_value();
-    used  = 0;
+    fill_fresh(f);
+    used = 0;
 
     // Finish a spilled group first, then whole groups round robin
     first = stream_now >= 0 ? stream_now : int'(rng.range(0, cfg.ports - 1));
-    for (int k = 0; k < int'(cfg.ports) && used < 14; k++) begin
+    for (int k = 0; k < int'(cfg.ports) && used < cfg.slot_limit; k++) begin
       int s;
       s = (first + k) % cfg.ports;
-      while (used < 14 && slot_map[s].size() != 0) begin
+      while (used < cfg.slot_limit && slot_map[s].size() != 0) begin
         bit [10:0] entry;
         entry = slot_map[s].pop_front();
         f.map[used]   = entry;
@@ -1422,8 +1498,14 @@ class snz_tb_flit_source;
       if (stream_now >= 0) break;
     end
     f.slot_count = 4'(used);
-    f.seq        = seq;
-    if (used != 0) seq++;
+    f.seq        = seq[7:0];
+    f.seq_msb    = seq[8];
+    if (used != 0) begin
+      sent_flits[seq] = f;
+      seq = 9'((seq + 1) % cfg.seq_modulo);
+    end else if (spoil != SPOIL_NONE && spoil != SPOIL_REPLAY_CONTENT) begin
+      spoil_idle(f);
+    end
     return f;
   endfunction
 
@@ -1445,8 +1527,15 @@ class snz_tb_flit_source;
         beat = int'((count - align_clocks) % cfg.beats);
         if (beat == 0) begin
           snz_tb_flit f;
-          f    = build();
-          bits = f.pack();
+          f = build();
+          if (fec) begin
+            bits = f.pack_fec();
+            if (f.slot_count == 0 && spoil == SPOIL_PARITY) bits[1856+rng.range(0, 63)] ^= 1'b1;
+            if (f.slot_count == 0 && spoil == SPOIL_CRC) bits[2016+rng.range(0, 31)] ^= 1'b1;
+            if (f.slot_count == 0 && spoil != SPOIL_REPLAY_CONTENT) spoil = SPOIL_NONE;
+          end else begin
+            bits = f.pack();
+          end
           if (corrupt_next) begin
             bits[rng.range(0, 2047)] ^= 1'b1;
             corrupt_next = 1'b0;

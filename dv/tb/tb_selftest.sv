@@ -17,11 +17,24 @@ module tb_selftest #(
   snz_tb_cxs_if cxs_if (clk);
   snz_tb_die_if die_if (clk);
   snz_tb_phy_if phy_if [2] (clk);
+  snz_tb_phy_if fec_if [2] (clk);
 
   virtual snz_tb_phy_if phy_vif [2];
+  virtual snz_tb_phy_if fec_vif [2];
 
   for (genvar d = 0; d < 2; d++) begin : g_phy
     initial phy_vif[d] = phy_if[d];
+  end
+
+  // FEC mode lanes through a behavioral PHY of their own
+  for (genvar d = 0; d < 2; d++) begin : g_fec_phy
+    initial fec_vif[d] = fec_if[d];
+
+    snz_tb_phy #(
+      .LANES (SMALL ? 17 : 68)
+    ) u_phy (
+      .pif (fec_if[d])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -561,10 +574,341 @@ module tb_selftest #(
     run_clocks(8 * cfg.beats);
     caught = snz_tb_log::expect_end();
     snz_tb_log::check(caught != 0, "lanes: corrupted flit not flagged");
+    lmon[0].active = 1'b0;
+    lmon[1].active = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FEC mode lane monitor, faults placed through the PHY
+  // ---------------------------------------------------------------------------
+  // Far side of one direction: reads the PHY's output on the source's lanes
+  // and decodes each flit with the testbench's code
+  class fec_probe;
+    snz_tb_cfg            cfg;
+    virtual snz_tb_phy_if pif;
+    int unsigned          lanes [$];
+    bit                   locked;
+    longint               phase;
+    bit [2047:0]          window;
+    longint               flits;
+    longint               clean;
+    longint               corrected_flits;
+    longint               uncorrectable;
+    longint               bad_crc;
+    longint               lane_symbols [64];
+    int unsigned          corrections [$];
+
+    function new(snz_tb_cfg c, virtual snz_tb_phy_if p, int unsigned source_lanes [$]);
+      cfg   = c;
+      pif   = p;
+      lanes = source_lanes;
+      for (int l = 0; l < 64; l++) lane_symbols[l] = 0;
+    endfunction
+
+    function void sample();
+      int unsigned markers;
+      int unsigned beat;
+      markers = 0;
+      foreach (lanes[i]) if (pif.rx[lanes[i]] == ALIGN_MARKER) markers++;
+      if (markers == cfg.data_lanes) begin
+        locked = 1'b1;
+        phase  = snz_tb_cycle;
+        return;
+      end
+      if (!locked) return;
+      beat = int'((snz_tb_cycle - phase) % cfg.beats);
+      foreach (lanes[i]) window[512*beat+32*i+:32] = pif.rx[lanes[i]];
+      if (beat == cfg.beats - 1 && window != '0) decode();
+    endfunction
+
+    function void decode();
+      bit [2047:0] fixed;
+      bit [7:0]    status;
+      bit [23:0]   positions;
+      bit          bad;
+      bit          corrected;
+      flits++;
+      snz_tb_fec_decode(window, fixed, status, positions);
+      bad       = 1'b0;
+      corrected = 1'b0;
+      for (int c = 0; c < 4; c++) begin
+        int unsigned position;
+        position = positions[6*c+:6];
+        if (status[2*c+:2] == FEC_UNCORRECTABLE) bad = 1'b1;
+        if (status[2*c+:2] == FEC_CORRECTED) begin
+          corrected = 1'b1;
+          lane_symbols[((4*position+c)%(4*cfg.data_lanes))/4]++;
+          corrections.push_back(64 * c + position);
+        end
+      end
+      fixed[1919:1856] = '0;
+      if (bad) begin
+        uncorrectable++;
+      end else if (snz_tb_crc32(fixed[2015:0]) != fixed[2047:2016]) begin
+        bad_crc++;
+      end else if (corrected) begin
+        corrected_flits++;
+      end else begin
+        clean++;
+      end
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge pif.clk);
+        sample();
+      end
+    endtask
+  endclass
+
+  // What the monitor placed against what the far decoder saw
+  function automatic void fec_compare(snz_tb_lane_monitor lmon, fec_probe probe, string label);
+    int unsigned lane_diff;
+    snz_tb_log::check(probe.corrected_flits == lmon.fec_corrected_flits,
+                      $sformatf("fec lanes %s: %0d corrected flits at the far decoder, %0d placed", label,
+                                probe.corrected_flits, lmon.fec_corrected_flits));
+    snz_tb_log::check(probe.uncorrectable == lmon.fec_bad_uncorrectable,
+                      $sformatf("fec lanes %s: %0d uncorrectable flits at the far decoder, %0d placed", label,
+                                probe.uncorrectable, lmon.fec_bad_uncorrectable));
+    snz_tb_log::check(probe.bad_crc == lmon.fec_bad_after_correction,
+                      $sformatf("fec lanes %s: %0d flits bad after correction at the far decoder, %0d placed",
+                                label, probe.bad_crc, lmon.fec_bad_after_correction));
+    lane_diff = 0;
+    for (int l = 0; l < 64; l++) if (probe.lane_symbols[l] != lmon.fec_corrected_lane[l]) lane_diff++;
+    snz_tb_log::check(lane_diff == 0,
+                      $sformatf("fec lanes %s: corrected symbols differ on %0d logical lanes", label, lane_diff));
+  endfunction
+
+  task automatic fec_wait_placed(snz_tb_lane_monitor lmon, snz_tb_flit_source source, int unsigned limit);
+    for (int i = 0; i < int'(limit) && lmon.faults_pending() != 0; i++) begin
+      if (source.slot_map[0].size() < 64) source.add_packet(0, 64, 1'b1);
+      run_clocks(16);
+    end
+    snz_tb_log::check(lmon.faults_pending() == 0,
+                      $sformatf("fec lanes: %0d fault request(s) not placed", lmon.faults_pending()));
+    run_clocks(64);
+  endtask
+
+  task automatic fec_expect(string label, snz_tb_flit_source source, snz_tb_flit_source::spoil_e spoil);
+    int unsigned caught;
+    snz_tb_log::expect_begin();
+    source.spoil = spoil;
+    for (int i = 0; i < 64 && source.spoil != snz_tb_flit_source::SPOIL_NONE; i++) run_clocks(4);
+    run_clocks(16 * cfg_beats);
+    caught = snz_tb_log::expect_end();
+    snz_tb_log::check(caught != 0, {"fec lanes: ", label, " not flagged"});
+  endtask
+
+  int unsigned cfg_beats;
+
+  task automatic fec_lane_checks(snz_tb_cfg cfg);
+    snz_tb_model        model;
+    snz_tb_flit_source  source [2];
+    snz_tb_lane_monitor lmon [2];
+    fec_probe           probe [2];
+    int unsigned        requested [$];
+    int unsigned        caught;
+    longint             bits;
+    longint             errors;
+    real                expected;
+    real                rate;
+
+    cfg_beats = cfg.beats;
+    model     = new(cfg);
+    for (int d = 0; d < 2; d++) begin
+      source[d] = new(cfg, fec_vif[d], model, d);
+      lmon[d]   = new(cfg, fec_vif[d], die_if, d);
+      lmon[d].model = model;
+      fec_vif[d].stuck           = '0;
+      fec_vif[d].stuck_value     = '0;
+      fec_vif[d].error_ppm       = 0;
+      fec_vif[d].error_lanes     = cfg.phys_lanes;
+      fec_vif[d].sb_delay        = 0;
+      fec_vif[d].seed            = cfg.seed * 2 + d + 1;
+      fec_vif[d].errors_injected = 0;
+      for (int l = 0; l < MAX_LANES; l++) fec_vif[d].delay_bits[l] = 32 * 6;
+      probe[d] = new(cfg, fec_vif[d], source[d].lanes);
+    end
+    source[0].partner = source[1];
+    source[1].partner = source[0];
+    lmon[0].partner   = lmon[1];
+    lmon[1].partner   = lmon[0];
+    snz_tb_log::check(lmon[0].fec && lmon[1].fec && source[0].fec, "fec lanes: monitors not in FEC mode");
+
+    for (int d = 0; d < 2; d++) begin
+      for (int n = 0; n < 200; n++) begin
+        int unsigned stream;
+        int unsigned count;
+        stream = source[d].rng.range(0, cfg.ports - 1);
+        count  = source[d].rng.range(1, 3);
+        for (int k = 0; k < int'(count); k++) begin
+          source[d].add_packet(stream, 4 * source[d].rng.range(1, 40), k + 1 == int'(count));
+        end
+      end
+    end
+    die_if.rst_n = 1'b1;
+    fork
+      source[0].run();
+      source[1].run();
+      lmon[0].run();
+      lmon[1].run();
+      probe[0].run();
+      probe[1].run();
+    join_none
+
+    // Clean traffic across the sequence wrap, with replays and NAK runs
+    for (int i = 0; i < 4000 && (lmon[0].data_new < 600 || lmon[1].data_new < 600); i++) begin
+      for (int d = 0; d < 2; d++) begin
+        int unsigned stream;
+        stream = source[d].rng.range(0, cfg.ports - 1);
+        if (source[d].slot_map[stream].size() < 64) begin
+          source[d].add_packet(stream, 4 * source[d].rng.range(1, 40), 1'b1);
+        end
+      end
+      if (i == 200) begin
+        source[0].replay_q.push_back(9'(source[0].seq - 1));
+        source[0].replay_q.push_back(9'(source[0].seq - 3));
+        source[0].nak_first_q.push_back(510);
+        source[0].nak_count_q.push_back(5);
+      end
+      run_clocks(4);
+    end
+    for (int i = 0; i < 2000 && model.pending_wire() != 0; i++) run_clocks(16);
+    run_clocks(64);
+    snz_tb_log::check(model.pending_wire() == 0,
+                      $sformatf("fec lanes: %0d packets not seen on the lanes", model.pending_wire()));
+    snz_tb_log::check(lmon[0].replays == 2 && lmon[0].nak_runs == 1,
+                      $sformatf("fec lanes: %0d replays and %0d NAK runs seen, 2 and 1 sent", lmon[0].replays,
+                                lmon[0].nak_runs));
+    for (int d = 0; d < 2; d++) begin
+      // A few flits are still in the PHY
+      snz_tb_log::check(lmon[d].data_new > 512 && lmon[d].idles != 0 && probe[d].clean == probe[d].flits
+                        && probe[d].flits + 8 >= lmon[d].flits && probe[d].flits <= lmon[d].flits,
+                        $sformatf("%s: %0d data and %0d idle flits sent, %0d clean of %0d at the far decoder",
+                                  lmon[d].name, lmon[d].data_new, lmon[d].idles, probe[d].clean, probe[d].flits));
+    end
+
+    // One symbol error per flit, each decoded where it was placed
+    for (int n = 0; n < 24; n++) begin
+      int unsigned codeword;
+      int unsigned symbol;
+      codeword = source[0].rng.range(0, 3);
+      symbol   = n < 4 ? 56 + 2 * n : source[0].rng.range(0, 63);
+      requested.push_back(64 * codeword + symbol);
+      lmon[0].symbol_error(codeword, symbol, 8'(source[0].rng.range(1, 255)), n % 2 == 0 ? FLIT_DATA : FLIT_ANY);
+    end
+    fec_wait_placed(lmon[0], source[0], 400);
+    requested.sort();
+    probe[0].corrections.sort();
+    snz_tb_log::check(probe[0].corrections == requested,
+                      $sformatf("fec lanes: symbol errors placed at %p, corrected at %p", requested,
+                                probe[0].corrections));
+    fec_compare(lmon[0], probe[0], "symbol errors");
+
+    // Bad flits of every kind of request
+    lmon[0].two_symbols(1, 5, 40, FLIT_DATA);
+    lmon[0].two_symbols(3, 60, 63, FLIT_IDLE);
+    lmon[0].lose_data(9'(source[0].seq + 3), 0);
+    lmon[0].lose_next(FLIT_IDLE, 3);
+    lmon[0].lose_next(FLIT_DATA, 2);
+    fec_wait_placed(lmon[0], source[0], 400);
+    snz_tb_log::check(lmon[0].fec_bad_data == 4 && lmon[0].fec_bad_idle == 4,
+                      $sformatf("fec lanes: %0d data and %0d idle flits made bad, 4 and 4 requested",
+                                lmon[0].fec_bad_data, lmon[0].fec_bad_idle));
+    fec_compare(lmon[0], probe[0], "bad flits");
+
+    // One lane inverted: corrected in the large build, bad in the small one
+    lmon[0].lane_flit(cfg.data_lanes - 1, FLIT_ANY);
+    lmon[0].lane_flit(7, FLIT_DATA);
+    fec_wait_placed(lmon[0], source[0], 400);
+    if (!cfg.is_small) begin
+      snz_tb_log::check(lmon[0].fec_corrected_lane[63] == 4 && lmon[0].fec_corrected_lane[7] == 4,
+                        $sformatf("fec lanes: lane flits corrected %0d times on lane 63 and %0d on lane 7",
+                                  lmon[0].fec_corrected_lane[63], lmon[0].fec_corrected_lane[7]));
+    end else begin
+      snz_tb_log::check(lmon[0].fec_bad_data == 5 || lmon[0].fec_bad_data == 6,
+                        $sformatf("fec lanes: %0d data flits bad after two lane flits", lmon[0].fec_bad_data));
+    end
+    fec_compare(lmon[0], probe[0], "lane flits");
+
+    // Flit error rate, then random bit errors
+    errors = lmon[0].fec_bad_data + lmon[0].fec_bad_idle;
+    bits   = lmon[0].flits;
+    lmon[0].lose_rate(50000, 1'b0);
+    for (int i = 0; i < 200; i++) begin
+      if (source[0].slot_map[1].size() < 64) source[0].add_packet(1, 128, 1'b1);
+      run_clocks(16);
+    end
+    lmon[0].lose_rate(0, 1'b0);
+    run_clocks(64);
+    errors   = lmon[0].fec_bad_data + lmon[0].fec_bad_idle - errors;
+    expected = 0.05 * real'(lmon[0].flits - bits);
+    snz_tb_log::check(real'(errors) > expected - 5.0 * $sqrt(expected) && real'(errors) < expected + 5.0 * $sqrt(expected),
+                      $sformatf("fec lanes: %0d flits made bad at 5%% of flits, %0.1f expected", errors, expected));
+    fec_compare(lmon[0], probe[0], "flit error rate");
+
+    rate   = 1.0e-4;
+    errors = fec_vif[0].errors_injected;
+    fec_vif[0].ber = rate;
+    run_clocks(20000);
+    fec_vif[0].ber = 0.0;
+    bits     = 20000 * 32 * longint'(cfg.phys_lanes);
+    expected = rate * real'(bits);
+    errors   = fec_vif[0].errors_injected - errors;
+    $display("MEASURE fec lanes: %0d bit errors in %0d bits at %g per bit, %0.1f expected", errors, bits, rate,
+             expected);
+    snz_tb_log::check(real'(errors) > expected - 5.0 * $sqrt(expected) && real'(errors) < expected + 5.0 * $sqrt(expected),
+                      $sformatf("fec lanes: %0d random bit errors, %0.1f expected", errors, expected));
+    snz_tb_log::check(probe[0].corrected_flits > lmon[0].fec_corrected_flits,
+                      "fec lanes: random bit errors corrected nowhere at the far decoder");
+
+    // Each monitor check fires on a flit spoiled for it
+    fec_expect("parity byte", source[0], snz_tb_flit_source::SPOIL_PARITY);
+    fec_expect("CRC", source[0], snz_tb_flit_source::SPOIL_CRC);
+    fec_expect("reserved extension bit", source[0], snz_tb_flit_source::SPOIL_EXT_RESERVED);
+    fec_expect("NAK fields with NAK valid 0", source[0], snz_tb_flit_source::SPOIL_NAK_FIELDS);
+    fec_expect("NAK count 0", source[0], snz_tb_flit_source::SPOIL_NAK_COUNT);
+    fec_expect("header NAK bit", source[0], snz_tb_flit_source::SPOIL_NAK_BIT);
+    fec_expect("slot map entry 13", source[0], snz_tb_flit_source::SPOIL_MAP13);
+    source[0].add_packet(0, 64, 1'b1);
+    run_clocks(4 * cfg.beats);
+    source[0].replay_q.push_back(9'(source[0].seq - 1));
+    fec_expect("replay with other content", source[0], snz_tb_flit_source::SPOIL_REPLAY_CONTENT);
+
+    // Replay of a flit acknowledged long before
+    source[0].add_packet(2 % cfg.ports, 64, 1'b1);
+    run_clocks(400);
+    snz_tb_log::expect_begin();
+    source[0].replay_q.push_back(9'(source[0].seq - 1));
+    run_clocks(16 * cfg.beats);
+    caught = snz_tb_log::expect_end();
+    snz_tb_log::check(caught != 0, "fec lanes: replay of an acknowledged flit not flagged");
+
+    // New data flits beyond the retry window
+    source[1].frozen_ack = source[1].ack_value();
+    source[1].freeze_ack = 1'b1;
+    snz_tb_log::expect_begin();
+    for (int n = 0; n < 13 * (int'(cfg.retry_depth) + 4) / 4; n++) source[0].add_packet(0, 64, 1'b1);
+    for (int i = 0; i < 2000 && model.pending_wire() != 0; i++) run_clocks(16);
+    source[1].freeze_ack = 1'b0;
+    run_clocks(16 * cfg.beats);
+    caught = snz_tb_log::expect_end();
+    snz_tb_log::check(caught != 0, "fec lanes: flits beyond the retry window not flagged");
+
+    // A skipped sequence number, last because the monitor loses the order
+    snz_tb_log::expect_begin();
+    source[0].seq = 9'(source[0].seq + 1);
+    source[0].add_packet(0, 64, 1'b1);
+    run_clocks(16 * cfg.beats);
+    caught = snz_tb_log::expect_end();
+    snz_tb_log::check(caught != 0, "fec lanes: skipped sequence number not flagged");
+    lmon[0].active = 1'b0;
+    lmon[1].active = 1'b0;
   endtask
 
   initial begin
     snz_tb_cfg   cfg;
+    snz_tb_cfg   fec_cfg;
     string       test_name;
     int unsigned seed;
 
@@ -579,6 +923,10 @@ module tb_selftest #(
     if (test_name == "all" || test_name == "loop") cxs_loop(cfg);
     if (test_name == "all" || test_name == "prbs") prbs_checks(cfg);
     if (test_name == "all" || test_name == "lanes") lane_checks(cfg);
+    if (test_name == "all" || test_name == "fec_lanes") begin
+      fec_cfg = new(SMALL, seed, 1'b1, 1'b1);
+      fec_lane_checks(fec_cfg);
+    end
     snz_tb_log::summary();
     if (snz_tb_log::failed != 0) $fatal(1, "%0d check(s) failed", snz_tb_log::failed);
     $finish;
