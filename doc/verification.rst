@@ -60,16 +60,18 @@ Scoreboard             Matches every egress packet with the prediction of its st
 Lane monitor           One per direction, on the transmitting adapter. Rebuilds every flit
                        from the striping and lane map of section 3 and checks it, and
                        checks the PRBS-31 training pattern of section 3.6 on every
-                       physical lane.
+                       physical lane. In FEC builds it checks the flit format of section
+                       13.3 and places the faults of section 12.1.1.
 Link watch             Takes a link down of a die from CXSDEACTHINT rising on every
                        ingress port of that die after it has sent flits. It starts a new
                        session in both lane monitors and opens a loss event in the tests
                        that cause a link down. In every other test a link down fails.
-Behavioral PHY         Per-lane delay in bits, bit errors at a set rate, stuck lanes, a
-                       sideband with its own delay, and ``i_phy_ready``. The lane monitor can
-                       have chosen flits corrupted on their way: a data flit by sequence
-                       number and transmission, every n-th idle flit, or every flit for a
-                       time.
+Behavioral PHY         Per-lane delay in bits, bit errors at a set rate per clock or per
+                       bit, stuck lanes, a sideband with its own delay, and
+                       ``i_phy_ready``. The lane monitor can have chosen flits corrupted on
+                       their way: a data flit by sequence number and transmission, every
+                       n-th idle flit, or every flit for a time. Each request inverts the
+                       bits of a mask in one lane word.
 APB agent              One per die on ``i_pclk``.
 Watchdog               Fails a test that delivers no packet for 30,000 clocks while packets
                        are outstanding, and any test that runs past its clock limit.
@@ -81,6 +83,84 @@ lane delay is a base delay plus a skew of 0 to 8 clocks plus an offset of 0 to
 31 bits. The base delay is 51 clocks each way in the large build and 47 in the
 small build, and ``+PHY_DELAY=n`` overrides it. These values set the
 acknowledgment round trip to 128 clocks, as section 12.4 explains.
+
+12.1.1 FEC builds
+-----------------
+
+The parameters ``FEC`` and ``FEC_FAR`` of ``tb_top`` set the ``FEC``
+parameter of die A and of die B, and ``FEC_FAR`` defaults to ``FEC``. The
+released builds leave the adapter's parameter at its default, so they
+instantiate it exactly as before. The builds of ``scripts/run_top.sh`` are
+given below.
+
+=============  =========  ===========  ===========
+Build          ``SMALL``  FEC, die A   FEC, die B
+=============  =========  ===========  ===========
+``large``      0          0            0
+``small``      1          0            0
+``large_fec``  0          1            1
+``small_fec``  1          1            1
+``large_mix``  0          1            0
+``small_mix``  1          1            0
+=============  =========  ===========  ===========
+
+In the FEC builds the testbench configuration holds a retry depth of 256
+flits (large) or 64 flits (small), 13 payload slots and sequence numbers
+modulo 512. ``env.phy_ber(rate)`` adds random single-bit errors at a rate per
+bit on every lane of the build in both directions. The PHY draws the gap to
+the next error bit from a geometric distribution with its own generator and
+counts the errors in ``errors_injected``, and a rate of 0 stops them.
+
+The lane monitor of a FEC transmitter places faults on chosen flits on their
+way through the PHY. Each request waits for the next flit of its kind:
+``FLIT_ANY``, ``FLIT_DATA`` (a new data flit), ``FLIT_REPLAY``, ``FLIT_IDLE``
+or ``FLIT_NAK`` (NAK valid set). The requests are listed below.
+
+======================================  ==========================================================
+Request                                 Fault
+======================================  ==========================================================
+``lose_data(seq, send)``                Data flit ``seq`` (9 bits) made bad at its transmission
+                                        ``send``, 0 for the first
+``lose_next(kind, count)``              The next ``count`` flits of the kind made bad
+``lose_rate(ppm, data_only)``           Each flit, or each data flit, made bad with the given
+                                        probability in parts per million
+``symbol_error(cw, symbol, value,       ``value`` added to one symbol of codeword ``cw``, which
+kind)``                                 the far decoder must correct
+``two_symbols(cw, a, b, kind)``         Random nonzero errors in symbols ``a`` and ``b`` of
+                                        codeword ``cw``
+``lane_flit(lane, kind)``               Every bit of a logical lane inverted, in every beat
+======================================  ==========================================================
+
+A bad flit carries two symbol errors in one codeword. The monitor checks
+every fault with the testbench's Reed-Solomon decoder before it places it,
+and a flit that a loss request names must come out uncorrectable or fail the
+CRC after correction. Every loss request that matches a flit is taken by it,
+and a flit that stays good takes the oldest matching symbol request only. A
+request with a position outside the flit, or one still waiting when the test
+ends, fails the test. The monitor does not know of the random errors of
+``phy_ber``, so one that falls into a flit with a placed symbol error can
+make that flit bad.
+
+The monitor counts what it placed, as predicted by the testbench's decoder.
+The counts are listed below.
+
+==============================  ================================================================
+Count                           Flits or symbols
+==============================  ================================================================
+``fec_bad_data``,               Data and idle flits made bad, and of them new data flits,
+``fec_bad_idle``,               replays and flits with a NAK run
+``fec_bad_new``,
+``fec_bad_replay``,
+``fec_bad_nak``
+``fec_bad_uncorrectable``       Bad flits with an uncorrectable codeword
+``fec_bad_after_correction``    Bad flits whose CRC fails after correction
+``fec_corrected_flits``         Flits with a placed correction that stay good
+``fec_corrected_inj``           Corrected symbols in those flits
+``fec_corrected_lane[l]``       Corrected symbols on logical lane ``l`` in every corrupted flit,
+                                including a two-symbol error that the decoder corrects wrongly
+``data_new``, ``replays``       New data flits and replay flits on the lanes
+``nak_runs``                    NAK runs seen, with their first number, count and clock
+==============================  ================================================================
 
 12.2 Checks
 ===========
@@ -119,6 +199,17 @@ Lane monitor               CRC of every flit against zlib ``crc32`` through DPI-
                            than the data lanes. A small-build flit whose last beat is
                            all zero was cut by a mode change and must belong to a link
                            down within 200 clocks.
+Lane monitor, FEC builds   The CRC with bytes 232 to 239 taken as zero and the parity bytes,
+                           both from the testbench's code of section 12.5.1. Header reserved
+                           bits, slot count at most 13, zero unused slots and slot map entry
+                           13, the header NAK bit 0, extension reserved bits zero, NAK first
+                           and count zero without NAK valid and a count of 1 to RETRY_DEPTH
+                           with it. New data flits numbered in order modulo 512 and never
+                           beyond the retry window, and acknowledges as in CRC mode modulo
+                           512. Every replay is a flit sent within RETRY_DEPTH numbers, equal
+                           to its first send, and not acknowledged in a flit that reached the
+                           far adapter more than 96 clocks earlier. Freed counts, pools and
+                           packets as in CRC mode.
 Upstream driver            Parity of CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT. No grant
                            without CXSACTIVEACK, at most 15 credits, CXSACTIVEACK not falling
                            in RUN or with credits out.
@@ -751,10 +842,24 @@ fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
 clocks, a corrupted flit, acknowledges and freed counts held back) and checks
 that it is flagged.
 
+The FEC part runs the transmitter in FEC mode through two behavioral PHYs,
+with a decoder of the testbench on each far side. It sends more than 512
+data flits each way with replays and a NAK run, places 24 symbol errors,
+two-symbol errors, losses by number and kind, lane flits and a flit error
+rate, and checks that the far decoder finds each correction at the symbol
+requested and the same bad flits and corrected lanes that the monitor
+counted. It checks the random bit error count against its expected value
+within five standard deviations. It then spoils one field at a time (a
+parity byte, the CRC, a reserved extension bit, the NAK fields, the header
+NAK bit, slot map entry 13, a replay's content, a replay of a flit
+acknowledged long before, the retry window and a skipped number) and checks
+that the monitor flags it.
+
 ``make test`` builds and runs the self-test in both builds as the unit
 ``selftest`` of ``scripts/run_unit.sh``, from the file list
 ``dv/unit/selftest/files.f`` with seed 1, and it is counted with the unit
-results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
+results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs``, ``lanes`` or ``fec_lanes``
+runs one part.
 
 .. code-block:: sh
 
@@ -766,8 +871,7 @@ results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
 
 ``dv/tb/snz_tb_fec.c`` implements the Reed-Solomon code of FEC mode
 (section 13.4) from its definition, for the lane monitor of that mode and
-for the FEC unit testbench of section 12.5.2. The adapter is not built with
-FEC mode yet, so no top-level test calls it.
+for the FEC unit testbench of section 12.5.2.
 
 The C code builds log and antilog tables from the polynomial at its first
 call. Its DPI-C functions are imported in ``snz_tb_pkg`` and are listed below.
