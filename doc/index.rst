@@ -18,6 +18,7 @@ Snezka-D2D datasheet
    units/unpacker
    units/cxs_egress
    units/lane
+   units/fec_link
    models
    design_review
    known_issues
