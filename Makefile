@@ -21,7 +21,7 @@ SMALL_small := 1
 
 VLINT      := rtl/lint/waivers.vlt
 
-UNITS      := cxs_ingress cxs_egress packer unpacker lane link fec selftest
+UNITS      := cxs_ingress cxs_egress packer unpacker lane link link_fec fec selftest
 TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
 .PHONY: all lint lint-fec format-check elab test test-unit test-top coverage coverage-report regress model mutants clean

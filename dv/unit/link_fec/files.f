@@ -1,0 +1,15 @@
+-LDFLAGS -lz
++incdir+dv/unit/link_fec
+rtl/common/snz_pkg.sv
+rtl/common/snz_crc32_table_pkg.sv
+rtl/common/snz_ram_1p.sv
+rtl/common/snz_ram_2p.sv
+rtl/common/snz_crc32.sv
+rtl/fec/snz_fec_pkg.sv
+rtl/fec/snz_fec_enc.sv
+rtl/fec/snz_fec_dec.sv
+rtl/link_tx/snz_link_tx_fec.sv
+rtl/link_rx/snz_link_rx_fec.sv
+dv/tb/snz_tb_crc.c
+dv/tb/snz_tb_fec.c
+dv/unit/link_fec/tb_link_fec.sv
