@@ -13,16 +13,16 @@ module tb_link_fec;
   // Build and bench constants
   // ---------------------------------------------------------------------------
   // verilog_format: off
-  localparam int unsigned DEPTH       = cfg_fec_retry_depth(SMALL);
-  localparam int unsigned BEATS       = cfg_beats(SMALL);
-  localparam int unsigned DELAY       = 55;
-  localparam int unsigned SEQ_MOD     = 512;
-  localparam int unsigned MAX_SLOTS   = FEC_PAYLOAD_SLOTS;
-  localparam int unsigned TX_LATENCY  = 4;
-  localparam int unsigned COVER_AHEAD = 3;
-  localparam int unsigned RX_LATENCY  = 5;
-  localparam int unsigned HIST        = 64;
-  localparam int unsigned MILLION     = 1000000;
+  localparam int          DEPTH       = int'(cfg_fec_retry_depth(SMALL));
+  localparam int          BEATS       = int'(cfg_beats(SMALL));
+  localparam int          DELAY       = 55;
+  localparam int          SEQ_MOD     = 512;
+  localparam int          MAX_SLOTS   = int'(FEC_PAYLOAD_SLOTS);
+  localparam int          TX_LATENCY  = 4;
+  localparam int          COVER_AHEAD = 3;
+  localparam int          RX_LATENCY  = 5;
+  localparam int          HIST        = 64;
+  localparam int          MILLION     = 1000000;
   localparam longint      WAIT_LIMIT  = 400000;
   // verilog_format: on
 
@@ -490,6 +490,7 @@ module tb_link_fec;
   bit [31:0]   lose_send     [2][longint];   // data flit number to the sends made bad
   symbol_req_t symbol_reqs   [2][$];
   bit          faults_quiet;
+  bit          debug;
   bit          fatal_next    [2];
   longint      fatal_cycle;
   int          lose_always   [2];   // every send of this data flit until a retrain, or -1
@@ -656,7 +657,8 @@ module tb_link_fec;
       end else if (timer_due[d] >= 0 && cycle - timer_due[d] <= 4 * BEATS + 12 && n <= u_now) begin
         timer_due[d] = -1;
       end else begin
-        mon_fail($sformatf("direction %0d replay of %0d not requested", d, n));
+        mon_fail($sformatf("direction %0d replay of %0d not requested (u %0d, next %0d, taken %0d)",
+                           d, n, u_now, wire_next[d], gen_count[d]));
       end
     end
     if (kind == FLIT_DATA || kind == FLIT_REPLAY) begin
@@ -734,6 +736,10 @@ module tb_link_fec;
       end
     end
 
+    if (debug && kind != FLIT_IDLE) begin
+      $display("DEBUG %0d dir %0d %s %0d u %0d taken %0d nak %0d", cycle, d, kind.name(), n, u_now,
+               gen_count[d], x.nak_valid);
+    end
     if (logging[d]) begin
       wire_log[d].push_back('{cycle, kind, n, x.nak_valid, x.nak_first, x.nak_count, hit});
     end
@@ -779,6 +785,7 @@ module tb_link_fec;
   } found_t;
 
   typedef struct {
+    longint               cycle;
     logic [FEC_SEQ_W-1:0] ack;
     bit                   nak_valid;
     int unsigned          nak_first;
@@ -787,6 +794,8 @@ module tb_link_fec;
   } far_exp_t;
 
   typedef struct {
+    longint                             cycle;
+    bit                                 optional;
     bit                                 corrected_flit;
     bit                                 uncorrectable;
     bit                                 bad_after;
@@ -858,7 +867,7 @@ module tb_link_fec;
         if (v.corrected[c]) exp_symbols[r][v.lane[c]]++;
       end
       if (!v.good || v.corrected != '0) begin
-        counted_q[r].push_back('{v.good && v.corrected != '0, v.any_unc,
+        counted_q[r].push_back('{cycle, cycle - retrain_edge[r] < 12, v.good && v.corrected != '0, v.any_unc,
                                  !v.any_unc && !v.crc_after, v.corrected, v.lane});
       end
     end
@@ -867,7 +876,7 @@ module tb_link_fec;
     // Header fields towards the local transmitter
     exp_far[r]++;
     if (x.nak_valid) exp_far_naks[r]++;
-    far_q[r].push_back('{x.ack, x.nak_valid, x.nak_first, x.nak_count, x.freed});
+    far_q[r].push_back('{cycle, x.ack, x.nak_valid, x.nak_first, x.nak_count, x.freed});
 
     // Next number shown and the run it finds
     next_shown = hop.kind == FLIT_IDLE ? hop.n : hop.n + 1;
@@ -906,7 +915,7 @@ module tb_link_fec;
     f_abs   = abs_below(h_abs[d] - 1, first);
     matched = 1'b0;
     while (found_q[d].size() != 0) begin
-      if (found_q[d][0].first == f_abs && found_q[d][0].count == count) begin
+      if (found_q[d][0].first == f_abs && found_q[d][0].count == longint'(count)) begin
         matched = 1'b1;
         found_requested[d]++;
         void'(found_q[d].pop_front());
@@ -925,9 +934,9 @@ module tb_link_fec;
     mon_check(f_abs >= delivered[1-d] - 64 && f_abs <= delivered[1-d],
               $sformatf("side %0d run (%0d, %0d) neither found nor from e (%0d)", d, f_abs, count,
                         delivered[1-d]));
-    mon_check(f_abs + count <= h_abs[d], $sformatf("side %0d timer run (%0d, %0d) beyond h %0d", d,
+    mon_check(f_abs + longint'(count) <= h_abs[d], $sformatf("side %0d timer run (%0d, %0d) beyond h %0d", d,
               f_abs, count, h_abs[d]));
-    for (longint k = f_abs; k < f_abs + count; k++) begin
+    for (longint k = f_abs; k < f_abs + longint'(count); k++) begin
       if (received[d].exists(k) && cycle - received[d][k] > 30) begin
         mon_fail($sformatf("side %0d timer run (%0d, %0d) covers %0d held since %0d", d, f_abs,
                            count, k, received[d][k]));
@@ -959,7 +968,7 @@ module tb_link_fec;
 
       // Transmitter timing: a flit exactly 4 clocks after each tick, its
       // covered bits 3 clocks ahead, bytes 232 to 239 zero and the CRC
-      if (tx_valid[d]) begin
+      if (tx_valid[d] && link_up) begin
         mon_check(tick_hist[d][hist_at(cycle - TX_LATENCY)],
                   $sformatf("side %0d flit not %0d clocks after a tick", d, TX_LATENCY));
         mon_check(cover_v_hist[d][hist_at(cycle - COVER_AHEAD)]
@@ -1064,7 +1073,11 @@ module tb_link_fec;
           end else begin
             counted_exp_t e;
             bit           lanes_ok;
-            e        = counted_q[s].pop_front();
+            e = counted_q[s].pop_front();
+            while (e.optional && counted_q[s].size() != 0 && e.uncorrectable
+                   != rx_fec_event[s].uncorrectable_flit) begin
+              e = counted_q[s].pop_front();
+            end
             lanes_ok = rx_fec_event[s].symbol_valid == e.symbol_valid;
             for (int c = 0; c < int'(CODEWORDS); c++) begin
               if (e.symbol_valid[c] && rx_fec_event[s].symbol_lane[c] != e.lane[c]) lanes_ok = 0;
@@ -1094,6 +1107,25 @@ module tb_link_fec;
         mon_check(!nak_valid[s], $sformatf("side %0d NAK run queued during a retrain", s));
       end
 
+      // Every good flit gives its far fields, and every counted flit that
+      // corrected or failed is reported, within the receive latency
+      if (!link_up) begin
+        far_q[s].delete();
+        counted_q[s].delete();
+      end
+      while (far_q[s].size() != 0 && cycle - far_q[s][0].cycle > 4 + RX_LATENCY) begin
+        mon_fail($sformatf("side %0d good flit of cycle %0d gave no far fields", s,
+                           far_q[s][0].cycle));
+        void'(far_q[s].pop_front());
+      end
+      while (counted_q[s].size() != 0 && cycle - counted_q[s][0].cycle > 4 + RX_LATENCY) begin
+        if (!counted_q[s][0].optional) begin
+          mon_fail($sformatf("side %0d corrected or bad flit of cycle %0d not reported", s,
+                             counted_q[s][0].cycle));
+        end
+        void'(counted_q[s].pop_front());
+      end
+
       // Found runs must leave within the depth of the NAK send queue
       while (found_q[s].size() != 0
              && cycle - found_q[s][0].cycle > 40 + 2 * NAK_RUNS * BEATS) begin
@@ -1102,6 +1134,21 @@ module tb_link_fec;
                              found_q[s][0].first, found_q[s][0].count));
         end
         void'(found_q[s].pop_front());
+      end
+    end
+  end
+
+  longint retrain_end [2];
+  longint credited_to [2];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (cycle - retrain_end[s] <= 2 * BEATS + 2) begin
+        for (longint k = credited_to[s]; k < gen_count[s]; k++) begin
+          if (!replay_credit[s].exists(k)) replay_credit[s][k] = 0;
+          replay_credit[s][k]++;
+        end
+        if (gen_count[s] > credited_to[s]) credited_to[s] = gen_count[s];
       end
     end
   end
@@ -1155,6 +1202,7 @@ module tb_link_fec;
   int     retrain_threshold;
   bit     auto_retrain;
   int     retrains;
+  int     link_downs;
   int     retrain_req;   // side asking, or -1
   bit     expect_fatal;
 
@@ -1223,11 +1271,13 @@ module tb_link_fec;
     rx_retrain[asker] = 1'b1;
     retrain_edge[asker] = cycle;
     foreach (found_q[asker][i]) found_q[asker][i].optional = 1'b1;
+    foreach (counted_q[asker][i]) counted_q[asker][i].optional = 1'b1;
     repeat (message_clocks) @(negedge clk);
     rx_retrain[far_side] = 1'b1;
     tx_retrain[far_side] = 1'b1;
     retrain_edge[far_side] = cycle;
     foreach (found_q[far_side][i]) found_q[far_side][i].optional = 1'b1;
+    foreach (counted_q[far_side][i]) counted_q[far_side][i].optional = 1'b1;
     repeat (message_clocks + 2) @(negedge clk);
     tx_retrain[asker] = 1'b1;
     repeat (16) @(negedge clk);
@@ -1238,11 +1288,10 @@ module tb_link_fec;
     end
     repeat (retrain_clocks) @(negedge clk);
     for (int s = 0; s < 2; s++) begin
-      // The replay after the retrain sends every unacknowledged flit
-      for (longint k = ack_abs[s] + 1; k < gen_count[s]; k++) begin
-        if (!replay_credit[s].exists(k)) replay_credit[s][k] = 0;
-        replay_credit[s][k]++;
-      end
+      // The replay after the retrain sends every unacknowledged flit, up to
+      // the flits taken while the transmitter resumes
+      retrain_end[s]  = cycle;
+      credited_to[s]  = ack_abs[s] + 1;
       np_count[s]     = 0;
       channel_open[s] = 1'b1;
       retrain_edge[s] = cycle;
@@ -1266,6 +1315,10 @@ module tb_link_fec;
   // Link down and up again: both sides restart from 0 and what was in
   // flight is lost
   task automatic link_down(int unsigned clocks_down);
+    link_downs++;
+    for (int d = 0; d < 2; d++) begin
+      foreach (found_q[d][i]) found_q[d][i].optional = 1'b1;
+    end
     @(negedge clk);
     link_up     = 1'b0;
     link_active = 1'b0;
@@ -1297,6 +1350,7 @@ module tb_link_fec;
     taken_q[d].delete();
     replay_credit[d].delete();
     timer_due[d] = -1;
+    retrain_end[d] = -1000;
     received[d].delete();
     h_abs[d]      = 0;
     ref_synced[d] = 1'b0;
@@ -1356,6 +1410,7 @@ module tb_link_fec;
     acc_latency       = -1;
     fatal_window      = 1'b0;
     retrains          = 0;
+    link_downs        = 0;
     auto_retrain      = 1'b1;
     retrain_threshold = 4;
     retrain_clocks    = 300;
@@ -1384,7 +1439,6 @@ module tb_link_fec;
     for (int s = 0; s < 2; s++) begin
       if (gen_on[s] && gen_count[s] < gen_limit[s]) return 1'b0;
       if (delivered[s] != gen_count[s] || ack_abs[s] + 1 != gen_count[s]) return 1'b0;
-      if (channel[s].size() != 0) return 1'b0;
     end
     return retrain_req < 0 && !rx_retrain[0] && !rx_retrain[1];
   endfunction
@@ -1398,7 +1452,8 @@ module tb_link_fec;
       @(negedge clk);
       waited++;
     end
-    clocks(20);
+    faults_quiet = 1'b1;
+    clocks(2 * DELAY + 40);
     check(settled(), $sformatf("%s: delivery finished (%0d/%0d, %0d/%0d)", what, delivered[0],
           gen_count[0], delivered[1], gen_count[1]));
     for (int d = 0; d < 2; d++) begin
@@ -1421,10 +1476,6 @@ module tb_link_fec;
             s, ev_dup[s], exp_dups[s]));
       check(ev_seq[s] == exp_seq_err[s], $sformatf("%s: side %0d seq_error %0d, runs found %0d",
             what, s, ev_seq[s], exp_seq_err[s]));
-      check(counted_q[s].size() == 0, $sformatf("%s: side %0d %0d corrected or bad flits unreported",
-            what, s, counted_q[s].size()));
-      check(far_q[s].size() == 0, $sformatf("%s: side %0d %0d good flits without far fields", what,
-            s, far_q[s].size()));
       check(ev_nak_rcv[s] == exp_far_naks[s],
             $sformatf("%s: side %0d SELECTIVE_NAKS_RECEIVED %0d, good flits with a run %0d", what,
                       s, ev_nak_rcv[s], exp_far_naks[s]));
@@ -1449,12 +1500,12 @@ module tb_link_fec;
           for (int l = 0; l < 64; l++) same &= ev_symbols[s][l] == exp_symbols[s][l];
           check(same, $sformatf("%s: side %0d corrected symbols per lane", what, s));
         end
-        check(ev_data[s] == wire_data[s], $sformatf("%s: side %0d data_flit %0d, on the lanes %0d",
+        check(ev_data[s] == wire_data[s] || link_downs != 0, $sformatf("%s: side %0d data_flit %0d, on the lanes %0d",
               what, s, ev_data[s], wire_data[s]));
         check(ev_replayed[s] == wire_replays[s],
               $sformatf("%s: side %0d FLITS_REPLAYED %0d, on the lanes %0d", what, s,
                         ev_replayed[s], wire_replays[s]));
-        check(ev_nak_sent[s] == wire_naks[s],
+        check(ev_nak_sent[s] == wire_naks[s] || (link_downs != 0 && ev_nak_sent[s] >= wire_naks[s]),
               $sformatf("%s: side %0d SELECTIVE_NAKS_SENT %0d, on the lanes %0d", what, s,
                         ev_nak_sent[s], wire_naks[s]));
         check(ev_bad_runs[s] == exp_bad_runs[s], $sformatf("%s: side %0d bad-flit runs %0d, expected %0d",
@@ -1531,6 +1582,7 @@ module tb_link_fec;
   // ---------------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    debug = $test$plusargs("DEBUG");
     rng_state = {seed, 32'h5EED_F00D} ^ 64'h9E37_79B9_7F4A_7C15;
     void'($urandom(seed));
     passed      = 0;

@@ -51,7 +51,7 @@
     for (int d = 0; d < 2; d++) begin
       check(wire_replays[d] == 0 && wire_naks[d] == 0 && ev_timer[d] == 0 && ev_replays[d] == 0,
             $sformatf("direction %0d nothing replayed, requested or timed out", d));
-      check(ev_crc[d] == 0 && ev_counted[d] == 0 && ev_dup[d] == 0 && ev_nak_drop[d] == 0,
+      check(ev_crc[d] == 0 && ev_corr[d] == 0 && ev_dup[d] == 0 && ev_nak_drop[d] == 0,
             $sformatf("side %0d nothing counted on a clean link", d));
     end
     report(name);
@@ -377,15 +377,16 @@
     begin
       longint waited;
       waited = 0;
-      while ((ack_abs[0] != 9 || channel[0].size() != 0) && waited < WAIT_LIMIT) begin
+      while ((ack_abs[0] != 9 || wire_next[0] != 21) && waited < WAIT_LIMIT) begin
         @(negedge clk);
         waited++;
       end
     end
-    clocks(20);
+    clocks(DELAY + 20);
     check(delivered[0] == 10 && ack_abs[0] == 9, "10 missing, 11 to 20 held");
     lose_kind[1][FLIT_NAK] = 0;
     do_retrain(1);
+    clocks(8 * BEATS);
     gen_limit[0] = 21 + 2 * DEPTH + 40;
     finish("retrain backlog", 100000 * BEATS);
     check(wire_replays_of[0].size() == 11, $sformatf("replay of 10 to 20 (%s)", replay_list(0)));
@@ -494,6 +495,7 @@
     link_down(40);
     fatal_window = 1'b0;
     expect_fatal = 1'b0;
+    ev_fatal[1]  = 0;
     traffic(0, 300, 20, 8);
     traffic(1, 300, 20, 8);
     finish("after the fatal flit", 100000 * BEATS);
@@ -502,33 +504,44 @@
   // ---------------------------------------------------------------------------
   // Order of the run
   // ---------------------------------------------------------------------------
+  string only;
+
+  function automatic bit selected(string name);
+    if (only == "") return 1'b1;
+    for (int i = 0; i + only.len() <= name.len(); i++) begin
+      if (name.substr(i, i + only.len() - 1) == only) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic run_tests();
-    test_latency();
-    test_clean("clean with gaps", 1'b0, 30, SMALL ? 1500 : 4000);
-    test_saturation();
-    test_s1();
-    test_s2();
-    test_s3();
-    test_s5();
-    test_s7();
-    test_s8();
-    test_queue_full("S4 and queue full, 20 lost", 10, 20);
-    test_whole_window();
-    test_window_edge();
-    test_s6();
-    test_lost_kinds();
-    test_losses_one_trip();
-    test_lost_head();
-    test_retrain_backlog();
-    test_s9();
-    test_link_down();
-    test_symbol_sweep();
-    test_lane_flit();
-    test_bad_run();
-    test_fatal();
-    test_random("symbols only", 0, 1'b0, 20000, 20, SMALL ? 1500 : 4000);
-    test_random("losses 1e-3", 1000, 1'b0, 2000, 20, SMALL ? 3000 : 10000);
-    test_random("losses 1e-2 data only", 10000, 1'b1, 0, 10, SMALL ? 2000 : 6000);
-    test_random("losses 5e-2", 50000, 1'b0, 10000, 30, SMALL ? 1500 : 4000);
-    test_retrain_pulses();
+    if (!$value$plusargs("TEST=%s", only)) only = "";
+    if (selected("test_latency")) test_latency();
+    if (selected("test_clean")) test_clean("clean with gaps", 1'b0, 30, SMALL ? 1500 : 4000);
+    if (selected("test_saturation")) test_saturation();
+    if (selected("test_s1")) test_s1();
+    if (selected("test_s2")) test_s2();
+    if (selected("test_s3")) test_s3();
+    if (selected("test_s5")) test_s5();
+    if (selected("test_s7")) test_s7();
+    if (selected("test_s8")) test_s8();
+    if (selected("test_queue_full")) test_queue_full("S4 and queue full, 20 lost", 10, 20);
+    if (selected("test_whole_window")) test_whole_window();
+    if (selected("test_window_edge")) test_window_edge();
+    if (selected("test_s6")) test_s6();
+    if (selected("test_lost_kinds")) test_lost_kinds();
+    if (selected("test_losses_one_trip")) test_losses_one_trip();
+    if (selected("test_lost_head")) test_lost_head();
+    if (selected("test_retrain_backlog")) test_retrain_backlog();
+    if (selected("test_s9")) test_s9();
+    if (selected("test_link_down")) test_link_down();
+    if (selected("test_symbol_sweep")) test_symbol_sweep();
+    if (selected("test_lane_flit")) test_lane_flit();
+    if (selected("test_bad_run")) test_bad_run();
+    if (selected("test_fatal")) test_fatal();
+    if (selected("test_random")) test_random("symbols only", 0, 1'b0, 20000, 20, SMALL ? 1500 : 4000);
+    if (selected("test_random")) test_random("losses 1e-3", 1000, 1'b0, 2000, 20, SMALL ? 3000 : 10000);
+    if (selected("test_random")) test_random("losses 1e-2 data only", 10000, 1'b1, 0, 10, SMALL ? 2000 : 6000);
+    if (selected("test_random")) test_random("losses 5e-2", 50000, 1'b0, 10000, 30, SMALL ? 1500 : 4000);
+    if (selected("test_retrain_pulses")) test_retrain_pulses();
   endtask
