@@ -74,8 +74,12 @@ module tb_link_fec;
 
   always #1 clk = ~clk;
 
+  // Link state as the units saw it in the clock before
+  logic link_up_q;
+
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    cycle     <= cycle + 1;
+    link_up_q <= link_up;
   end
 
   // The two dies count their beats apart in the small build
@@ -443,7 +447,7 @@ module tb_link_fec;
       if (acc_valid[r] && fatal_window) begin
         delivered[1-r]++;
       end else if (acc_valid[r]) begin
-        if (!link_up) mon_fail($sformatf("side %0d delivered while the link is down", r));
+        if (!link_up_q) mon_fail($sformatf("side %0d delivered while the link is down", r));
         if (r == 1 && exit_cycle.exists(delivered[0])) begin
           acc_latency = cycle - exit_cycle[delivered[0]];
         end
