@@ -8,7 +8,11 @@ rtl/common/snz_crc32.sv
 rtl/fec/snz_fec_pkg.sv
 rtl/fec/snz_fec_enc.sv
 rtl/fec/snz_fec_dec.sv
+rtl/link_tx/snz_link_tx_fec_replay.sv
 rtl/link_tx/snz_link_tx_fec.sv
+rtl/link_rx/snz_link_rx_fec_pkg.sv
+rtl/link_rx/snz_link_rx_fec_search.sv
+rtl/link_rx/snz_link_rx_fec_window.sv
 rtl/link_rx/snz_link_rx_fec.sv
 dv/tb/snz_tb_crc.c
 dv/tb/snz_tb_fec.c
