@@ -75,11 +75,14 @@ module tb_link_fec;
   always #1 clk = ~clk;
 
   // Link state as the units saw it in the clock before
-  logic link_up_q;
+  // Outputs are watched from the first clock after reset
+  logic link_up_q = 1'b0;
+  logic out_of_reset = 1'b0;
 
   always @(posedge clk) begin
-    cycle     <= cycle + 1;
-    link_up_q <= link_up;
+    cycle        <= cycle + 1;
+    link_up_q    <= link_up;
+    out_of_reset <= rst_n;
   end
 
   // The two dies count their beats apart in the small build
@@ -443,7 +446,7 @@ module tb_link_fec;
 
   // Side r delivers direction 1 - r
   always @(posedge clk) begin
-    for (int r = 0; r < 2; r++) begin
+    for (int r = 0; r < 2 && out_of_reset; r++) begin
       if (acc_valid[r] && fatal_window) begin
         delivered[1-r]++;
       end else if (acc_valid[r]) begin
@@ -956,7 +959,7 @@ module tb_link_fec;
   longint tx_retrain_cycle [2];
 
   always @(posedge clk) begin
-    for (int d = 0; d < 2; d++) begin
+    for (int d = 0; d < 2 && out_of_reset; d++) begin
       hop_t hop;
       int   r;
       r = 1 - d;
@@ -1029,7 +1032,7 @@ module tb_link_fec;
   longint nak_wait    [2];
 
   always @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < 2 && out_of_reset; s++) begin
       // Acknowledge e - 1, one step per delivery
       if (!link_up) begin
         acc_steps[s] = -1;
@@ -1211,7 +1214,7 @@ module tb_link_fec;
   bit     expect_fatal;
 
   always @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < 2 && out_of_reset; s++) begin
       if (tx_event[s].replay_start) begin
         ev_replay_st[s]++;
         if (!rx_retrain[s]) begin
