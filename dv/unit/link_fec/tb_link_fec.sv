@@ -624,7 +624,7 @@ module tb_link_fec;
 
     // Data flits in order, replays of sent and unacknowledged flits
     u_now  = ack_abs[d] + 1;
-    u_read = u_hist[d][hist_at(cycle - 8)];
+    u_read = u_hist[d][hist_at(cycle - 2)];
     if (x.slot_count == 0) begin
       kind = FLIT_IDLE;
       n    = wire_next[d];
@@ -654,8 +654,16 @@ module tb_link_fec;
       end else begin
         mon_check(x.payload === first_content[d][n],
                   $sformatf("direction %0d replay of %0d differs from its first send", d, n));
-        mon_check(n >= u_read, $sformatf("direction %0d replay of %0d acknowledged (u %0d)", d,
-                  n, u_read));
+        // The read is issued in the clock before the flit cycle (the tick 5
+        // clocks before this one). An acknowledge on i_far 3 clocks before
+        // that tick or earlier has been taken by then.
+        if (n < u_read) begin
+          longint acked;
+          acked = ack_cycle_of(d, n);
+          mon_check(acked > cycle - 1 - TX_LATENCY - 3,
+                    $sformatf("direction %0d replay of %0d in the flit cycle of clock %0d, acknowledged on i_far in clock %0d",
+                              d, n, cycle - 1 - TX_LATENCY, acked));
+        end
       end
 
       // Requested by a run, a timer expiry or the replay after a retrain
@@ -1160,6 +1168,20 @@ module tb_link_fec;
     end
   end
 
+  // Clock in which a far acknowledge first covered number n
+  typedef struct {
+    longint ack;
+    longint cycle;
+  } ack_step_t;
+  ack_step_t ack_steps [2][$];
+
+  function automatic longint ack_cycle_of(int s, longint n);
+    foreach (ack_steps[s][i]) begin
+      if (ack_steps[s][i].ack >= n) return ack_steps[s][i].cycle;
+    end
+    return cycle;
+  endfunction
+
   // Far acknowledge and NAK run as the transmitter of side s takes them
   function automatic void take_far(int s);
     longint adv;
@@ -1170,6 +1192,10 @@ module tb_link_fec;
       mon_check(ack_abs[s] + adv <= delivered[s] - 1,
                 $sformatf("direction %0d acknowledge %0d ahead of delivery", s, far[s].ack));
       ack_abs[s] += adv;
+      if (adv != 0) begin
+        ack_steps[s].push_back('{ack_abs[s], cycle});
+        if (ack_steps[s].size() > 64) void'(ack_steps[s].pop_front());
+      end
     end
     if (far[s].nak_valid && !tx_retrain[s]) begin
       u = ack_abs[s] + 1;
@@ -1350,6 +1376,7 @@ module tb_link_fec;
     channel_open[d] = 1'b1;
     wire_next[d] = 0;
     ack_abs[d]   = -1;
+    ack_steps[d].delete();
     for (int i = 0; i < int'(HIST); i++) u_hist[d][i] = 0;
     first_content[d].delete();
     sends[d].delete();
