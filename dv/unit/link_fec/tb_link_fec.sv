@@ -1038,6 +1038,7 @@ module tb_link_fec;
   longint acc_steps   [2];
   longint quiet_since [2];
   longint nak_wait    [2];
+  longint synced_for  [2];
 
   always @(posedge clk) begin
     for (int s = 0; s < 2 && out_of_reset; s++) begin
@@ -1100,14 +1101,28 @@ module tb_link_fec;
             mon_check(rx_fec_event[s].corrected_flit == e.corrected_flit
                       && rx_fec_event[s].uncorrectable_flit == e.uncorrectable
                       && rx_fec_event[s].bad_after_correction == e.bad_after && lanes_ok,
-                      $sformatf("side %0d counted flit outcome %b%b%b/%b differs from %b%b%b/%b", s,
+                      $sformatf("side %0d counted flit outcome %b%b%b/%b/%h differs from %b%b%b/%b/%h", s,
                                 rx_fec_event[s].corrected_flit,
                                 rx_fec_event[s].uncorrectable_flit,
                                 rx_fec_event[s].bad_after_correction,
-                                rx_fec_event[s].symbol_valid, e.corrected_flit, e.uncorrectable,
-                                e.bad_after, e.symbol_valid));
+                                rx_fec_event[s].symbol_valid, rx_fec_event[s].symbol_lane,
+                                e.corrected_flit, e.uncorrectable, e.bad_after, e.symbol_valid,
+                                e.lane));
           end
         end
+      end
+
+      // Synchronized from the first good flit since link-up or retrain
+      if (!link_up_q || (rx_retrain[s] && cycle - retrain_edge[s] > 2)) begin
+        mon_check(!synced[s], $sformatf("side %0d synchronized while down or in a retrain", s));
+      end
+      if (ref_synced[s] && link_up_q) begin
+        synced_for[s]++;
+      end else begin
+        synced_for[s] = 0;
+      end
+      if (synced_for[s] > 2 * RX_LATENCY && !rx_retrain[s]) begin
+        mon_check(synced[s], $sformatf("side %0d not synchronized after a good flit", s));
       end
 
       // The head run leaves with the next flit, and none waits through a retrain

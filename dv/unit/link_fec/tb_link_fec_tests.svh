@@ -307,6 +307,17 @@
   // Lost NAK, replay, idle and head replays
   // ---------------------------------------------------------------------------
   task automatic test_lost_kinds();
+    // Flits before the first good one may be alignment markers (section 13.5)
+    start_test("bad flits before the first good flit");
+    lose_kind[0][FLIT_ANY] = 3;
+    lose_kind[1][FLIT_ANY] = 3;
+    link_down(20);
+    clocks(200 * BEATS);
+    finish("before the first good flit", 10000);
+    check(made_bad[0][FLIT_IDLE] == 3 && made_bad[1][FLIT_IDLE] == 3, "three idle flits bad each way");
+    check(ev_crc[0] == 0 && ev_crc[1] == 0 && ev_unc[1] == 0 && ev_bad_after[1] == 0,
+          "bad flits before the first good flit not counted");
+
     start_test("lost idle flits");
     clocks(200 * BEATS);
     lose_kind[0][FLIT_IDLE] = 5;
