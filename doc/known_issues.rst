@@ -20,7 +20,7 @@ its reason.
 
    * - Test
      - Reason
-   * - unit-link_fec-small, seeds 1 to 3
+   * - unit-link_fec-small, seeds 1 to 5
      - In the small build the FEC transmit link layer replays a number whose
        acknowledge reached ``i_far`` three clocks before the tick of the flit
        cycle, which section 13.6.4 requires to be skipped because the read is
