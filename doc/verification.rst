@@ -909,6 +909,99 @@ was the lane of the example of section 13.4.5 and the others were on
 included, and failed 10,297 checks, one for each encoder flit. Both ended
 with the failure count and a nonzero exit status.
 
+12.5.3 FEC link layer unit testbench
+------------------------------------
+
+``tb_link_fec`` (``dv/unit/link_fec``) connects two FEC link layer pairs back
+to back. On each side ``snz_link_tx_fec`` feeds ``snz_fec_enc``, a channel of
+55 clocks, ``snz_fec_dec`` and the ``snz_link_rx_fec`` of the other side. Each
+receiver's acknowledge, NAK send queue and far fields go to its own side's
+transmitter as the top level wires them. The testbench drives the link
+state, the timeouts and the bad-flit threshold, and plays the link manager's
+retrain rules (a no-progress count of 4 and the bad-flit run). A retrain
+starts on one side, reaches the other side 30 clocks later, stops the asker's
+flits 32 clocks after that, and loses every flit in the channel 16 clocks
+later. Ticks come every clock in the large build, and every fourth clock in
+the small build with the two sides two clocks apart. It is the unit
+``link_fec`` of ``scripts/run_unit.sh`` and runs five seeds in each build.
+
+Expected values come from the specification and from the testbench's own
+code. The channel makes a flit bad with two symbol errors in one codeword,
+places single symbol errors and inverts a lane, and every received flit is
+judged by the reference code of section 12.5.1. A mirror of the receiver
+keeps the timing-free state of section 13.6.2 (numbers received, ``h``, runs
+found, duplicates) and the counting of section 13.5. The checks are listed
+below.
+
+==========================  =================================================================
+Check                       Condition
+==========================  =================================================================
+Scoreboard                  Every payload taken by a transmitter is delivered by the far
+                            receiver exactly once and in order, while the link stays up
+Lanes                       Parity and CRC of every flit, reserved bits, header NAK bit and
+                            map entry 13 zero, slot count at most 13, NAK fields zero
+                            without NAK valid and count 1 to RETRY_DEPTH with it
+Numbers                     New data flits in order modulo 512 and inside the window, idle
+                            flits carrying the next number, replays a copy of the first
+                            send of a number not acknowledged before its read
+Replays                     Each replay requested by a received run, a timer expiry or the
+                            replay after a retrain
+NAK runs                    Each run on the lanes is the run taken with ``o_nak_take``. Each
+                            run the mirror finds is sent once, in order, and every other
+                            run starts at ``e``, covers no number held for 30 clocks and
+                            ends by ``h``. No run waits while flits are sent, and none is
+                            queued during a retrain
+Acknowledge and header      ``o_local_ack`` 511 after link-up and one step per delivery, the
+                            acknowledge and freed counts on the lanes recent local values
+Far fields                  ``o_far`` of every good flit, in order, within the receive
+                            latency
+Counted flits               Outcome and lanes of every corrected or bad flit in order, none
+                            counted before the first good flit, ``o_synced``
+Timing                      A flit 4 clocks after every tick and its covered bits 3 clocks
+                            ahead, delivery 5 clocks after ``i_flit_valid`` on an idle link,
+                            at most one delivery per flit cycle, the replay timer and NAK
+                            timer values
+Counters                    Event totals against the lanes and the mirror: duplicates, runs
+                            found, bad, uncorrectable and bad-after-correction flits,
+                            corrected flits and symbols per lane, SELECTIVE_NAKS_SENT and
+                            _RECEIVED, FLITS_REPLAYED, data flits, bad-flit runs, REPLAYS
+                            between its bounds
+==========================  =================================================================
+
+The tests are the directed cases S1 to S9 of section 8.7.6 and the case of
+section 8.7.5, a whole window lost (a run of RETRY_DEPTH), losses at the
+window edge across the wrap, lost NAK runs, replays and idle flits, bad flits
+before the first good flit, three losses per round trip, the head replay
+lost until a retrain, a link down with held flits, a symbol sweep over every
+codeword and symbol, one inverted lane, a bad-flit run, a good flit with slot
+count 14, and random traffic with gaps, saturation, symbol errors and bad
+flits at 1e-3, 1e-2 and 5e-2 per flit, and with retrains. ``+TEST=`` runs
+the tests whose task name contains the text given, and ``+DEBUG`` lists every
+data and replay flit on the lanes.
+
+.. code-block:: sh
+
+   make unit-link_fec-large unit-link_fec-small JOBS=2
+   build/unit_link_fec_small/obj/tb_link_fec +SEED=1 +TEST=test_s8
+
+The large build passed all five seeds, each with 1,026 checks and about 5.6
+million monitor comparisons. The small build failed all five seeds on the
+known issue of section 10.1 alone, with 1,021 checks passed and 26 to 31
+failed, about 3.1 million monitor comparisons held, and no failure of another
+kind.
+
+The checks were themselves checked against a behavioural stand-in of the two
+link layers, ``dv/unit/link_fec/standin``, which is not part of the product.
+``dv/unit/link_fec/standin/run_planted.sh large build`` runs the testbench
+against the stand-in and then against each of its planted faults, which
+``+PLANT=`` selects. The clean stand-in passes, and each fault must fail a
+check. The faults are a window one too wide, no skip of acknowledged numbers,
+go-back-N replay of a run, no replay after a retrain, idle flits one number
+ahead, the acknowledge taken from ``h``, runs queued during a retrain,
+counting before the first good flit, a wrong lane, found runs starting at
+``e``, the arriving copy delivered at a held ``e``, a timer run that takes
+the first held number, and duplicates not counted.
+
 12.6 Continuous integration
 ===========================
 

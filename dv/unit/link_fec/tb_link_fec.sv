@@ -423,6 +423,7 @@ module tb_link_fec;
   longint      take_cycle[longint];
   longint      last_acc  [2];
   longint      acc_latency;
+  longint      first_take [2];
   bit          fatal_window;
 
   for (genvar s = 0; s < 2; s++) begin : g_gen
@@ -436,6 +437,7 @@ module tb_link_fec;
       if (gap_left[s] != 0) gap_left[s]--;
       if (pay_valid[s] && pay_ready[s]) begin
         if (s == 0) take_cycle[gen_count[0]] = cycle;
+        if (gen_count[s] == 0) first_take[s] = cycle;
         gen_count[s]++;
         if (gap_pct[s] != 0 && rand_range(0, 99) < gap_pct[s]) begin
           gap_left[s] = rand_range(1, gap_max[s]);
@@ -845,6 +847,8 @@ module tb_link_fec;
   longint found_runs    [2];
   longint found_requested[2];
   longint timer_runs    [2];
+  longint first_timer_run [2];   // clocks from the last delivery to the first timer run
+  longint first_expiry    [2];   // clocks from the last acknowledge progress to the first expiry
 
   function automatic void arrive(int r, hop_t hop);
     verdict_t v;
@@ -946,6 +950,7 @@ module tb_link_fec;
     // Otherwise a NAK timer run from e, missing, and ending at the first held
     // number or at h - 1
     timer_runs[d]++;
+    if (first_timer_run[d] < 0) first_timer_run[d] = cycle - last_acc[d];
     mon_check(f_abs >= delivered[1-d] - 64 && f_abs <= delivered[1-d],
               $sformatf("side %0d run (%0d, %0d) neither found nor from e (%0d)", d, f_abs, count,
                         delivered[1-d]));
@@ -1254,8 +1259,12 @@ module tb_link_fec;
   int     retrain_req;   // side asking, or -1
   bit     expect_fatal;
 
+  // Clock of the last head replay reported before this one
+  longint last_head [2];
+
   always @(posedge clk) begin
     for (int s = 0; s < 2 && out_of_reset; s++) begin
+      if (tx_event[s].replay_start && !tx_event[s].timer_expiry) last_head[s] = cycle;
       if (tx_event[s].replay_start) begin
         ev_replay_st[s]++;
         if (!rx_retrain[s]) begin
@@ -1272,6 +1281,12 @@ module tb_link_fec;
       mon_check(!tx_event[s].nak_received, $sformatf("side %0d CRC-mode nak_received", s));
       mon_check(!rx_event[s].nak_sent, $sformatf("side %0d CRC-mode nak_sent", s));
       if (tx_event[s].timer_expiry) begin
+        if (ev_timer[s] == 0) begin
+          longint cleared;
+          cleared = ack_steps[s].size() == 0 ? first_take[s] : ack_steps[s][$].cycle;
+          if (last_head[s] > cleared) cleared = last_head[s];
+          first_expiry[s] = cycle - cleared;
+        end
         ev_timer[s]++;
         timer_due[s] = cycle;
       end
@@ -1442,6 +1457,7 @@ module tb_link_fec;
       exp_unc[s] = 0;            exp_bad_after[s] = 0;     exp_corr_flits[s] = 0;
       exp_bad_runs[s] = 0;       exp_far[s] = 0;           exp_far_naks[s] = 0;
       found_runs[s] = 0;         found_requested[s] = 0;   timer_runs[s] = 0;
+      first_timer_run[s] = -1;   first_expiry[s] = -1;      last_head[s] = -1;
       ev_data[s] = 0;            ev_replay_st[s] = 0;      ev_timer[s] = 0;
       ev_no_prog[s] = 0;         ev_replays[s] = 0;        ev_nak_rcv[s] = 0;
       ev_nak_drop[s] = 0;        ev_nak_sent[s] = 0;       ev_replayed[s] = 0;

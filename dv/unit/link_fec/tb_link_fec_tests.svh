@@ -141,6 +141,9 @@
           $sformatf("flit 10 sent by the timer and by the run (%s)", replay_list(0)));
     check(ev_dup[1] >= 1, $sformatf("later copy dropped as a duplicate (%0d)", ev_dup[1]));
     check(ev_timer[0] >= 1 && ev_replay_st[0] >= 2, "timer and head NAK both reported");
+    check(first_expiry[0] >= 60 && first_expiry[0] <= 63,
+          $sformatf("first expiry %0d clocks after acknowledge progress or a head replay (60)",
+                    first_expiry[0]));
     report("S2");
   endtask
 
@@ -230,6 +233,9 @@
     check(lose_nak_first[1] == -1, "the run of 15 was lost");
     check(replay_list(0) == " 10 15", $sformatf("replayed%s", replay_list(0)));
     check(timer_runs[1] >= 1 && ev_timer[0] == 0, "15 requested again by the NAK timer");
+    check(first_timer_run[1] >= 300 && first_timer_run[1] <= 300 + 16 + 4 * BEATS,
+          $sformatf("timer run on the lanes %0d clocks after e reached 15 (300)",
+                    first_timer_run[1]));
   endtask
 
   // S8: timers of a few clocks, so a run waits while the timer replay lands
@@ -402,6 +408,9 @@
     finish("retrain backlog", 100000 * BEATS);
     check(wire_replays_of[0].size() == 11, $sformatf("replay of 10 to 20 (%s)", replay_list(0)));
     check(ev_dup[1] == 10, $sformatf("copies of 11 to 20 dropped (%0d)", ev_dup[1]));
+    check(ev_replay_st[0] == 1 && ev_no_prog[0] == 0,
+          $sformatf("replay after the retrain reported once, without no_progress (%0d, %0d)",
+                    ev_replay_st[0], ev_no_prog[0]));
     report("retrain backlog");
   endtask
 
