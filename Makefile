@@ -29,7 +29,7 @@ FEC_small_fec   := 1
 
 VLINT      := rtl/lint/waivers.vlt
 
-UNITS      := cxs_ingress cxs_egress packer unpacker lane link link_mgr fec selftest
+UNITS      := cxs_ingress cxs_egress packer unpacker lane link link_fec link_mgr fec selftest
 TOP_TESTS  := $(shell cat dv/tests/*tests.txt 2>/dev/null | grep -v '^\s*\#' | awk '{print $$1}')
 
 .PHONY: all lint format-check elab test test-unit test-top coverage coverage-report regress model mutants clean
