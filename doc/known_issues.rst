@@ -10,25 +10,9 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-The tests below fail and are listed in ``dv/tests/known_failures.txt``. A
-test that fails is listed there and here, one row for each failing seed, with
-its reason.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - unit-link_fec-small, seeds 1 to 5
-     - In the small build the FEC transmit link layer replays a number whose
-       acknowledge reached ``i_far`` three clocks before the tick of the flit
-       cycle, which section 13.6.4 requires to be skipped because the read is
-       issued in the clock before the flit cycle. The receiver drops the copy
-       as a duplicate, so no data is lost, but the flit cycle is wasted and
-       counted in FLITS_REPLAYED. Tests S8, S4 with a full replay queue, the
-       lost head replay, S9 and the retrains under losses show it in every
-       seed. The large build does not.
+No test of ``make test`` fails, and ``dv/tests/known_failures.txt`` lists
+none. A test that fails is listed there and here, one row for each failing
+seed, with its reason.
 
 10.2 Targets and sign-off
 =========================
