@@ -955,10 +955,14 @@ Runs counted             LANE_CORRECTION_RUNS and RETRAINS against the model, BA
                          0, interrupt bit 28 set and cleared
 Counters                 The FEC counters, REPLAYS and CORRECTED_SYMBOLS of all 64 lanes
                          against the model, NAKS_SENT and NAKS_RECEIVED 0, and clears
+Clear under traffic      Four rounds of clears of a lane counter, FLITS_REPLAYED and REPLAYS
+                         while events arrive in most clocks. Each value read lies between
+                         the events that the model counted after the write ended and those
+                         after it began, and the register assertions check each clear clock
 =======================  =====================================================================
 
-With seed 1 the large build made 616 checks, with 122 lane correction
-runs and 58 retrains in the model, and the small build 637 checks, with 135
+With seed 1 the large build made 636 checks, with 122 lane correction
+runs and 58 retrains in the model, and the small build 657 checks, with 135
 runs and 65 retrains, and none failed (``make unit-link_mgr-large`` and
 ``make unit-link_mgr-small``).
 
@@ -983,8 +987,8 @@ which was written for it. The last is seen only by the assertion
 ``snz_fsm_mode_mismatch_no_tag``, because the link goes down in either
 case and the latched tag is cleared before the next handshake.
 
-The testbench does not cover a counter clear in the same clock as an
-increment, the counter maxima, or the link manager in CRC mode.
+The testbench does not reach the counter maxima, and it does not cover the
+link manager in CRC mode.
 
 12.6 Continuous integration
 ===========================

@@ -745,6 +745,65 @@ module tb_link_mgr;
     end
   endtask
 
+  // Clears while events arrive every clock. The assertions of the register
+  // block check the clock of each clear, and the bench checks that the value
+  // read lies between the events counted after the write ended and those
+  // after it began.
+  task automatic test_clear_under_traffic();
+    longint unsigned before_symbols;
+    longint unsigned before_replayed;
+    longint unsigned before_replays;
+    longint unsigned after_symbols;
+    longint unsigned after_replayed;
+    longint unsigned after_replays;
+    logic [31:0]     value;
+    bit              streaming;
+    int              lane;
+
+    test_name = "clear under traffic";
+    set_threshold(0);
+    lane      = $urandom_range(0, DATA_LANES - 1);
+    streaming = 1'b1;
+    fork
+      begin
+        bit report;
+        while (streaming) begin
+          random_flit(2, lane, 50, 1'b0, report);
+        end
+      end
+      begin
+        repeat (20) @(negedge clk);
+        for (int round = 0; round < 4; round++) begin
+          before_symbols  = model_symbols[lane];
+          before_replayed = model_counts[CNT_FLITS_REPLAYED];
+          before_replays  = model_replays;
+          reg_write(0, REG_CORRECTED_SYMBOLS + 12'(4 * lane), '0, 4'hF);
+          after_symbols = model_symbols[lane];
+          reg_write(0, REG_FEC_COUNT + 12'(4 * CNT_FLITS_REPLAYED), '0, 4'hF);
+          after_replayed = model_counts[CNT_FLITS_REPLAYED];
+          reg_write(0, REG_LINK_COUNT + 12'(4 * CNT_REPLAYS), '0, 4'hF);
+          after_replays = model_replays;
+          repeat ($urandom_range(0, 30)) @(negedge clk);
+        end
+        streaming = 1'b0;
+      end
+    join
+    repeat (8) @(negedge clk);
+    reg_read(0, REG_CORRECTED_SYMBOLS + 12'(4 * lane), value);
+    check((value <= model_symbols[lane] - before_symbols)
+          && (value >= model_symbols[lane] - after_symbols),
+          $sformatf("CORRECTED_SYMBOLS[%0d] %0d within %0d to %0d after the clear", lane, value,
+                    model_symbols[lane] - after_symbols, model_symbols[lane] - before_symbols));
+    reg_read(0, REG_FEC_COUNT + 12'(4 * CNT_FLITS_REPLAYED), value);
+    check((value <= model_counts[CNT_FLITS_REPLAYED] - before_replayed)
+          && (value >= model_counts[CNT_FLITS_REPLAYED] - after_replayed),
+          $sformatf("FLITS_REPLAYED %0d within the events after the clear", value));
+    reg_read(0, REG_LINK_COUNT + 12'(4 * CNT_REPLAYS), value);
+    check((value <= model_replays - before_replays) && (value >= model_replays - after_replays),
+          $sformatf("REPLAYS %0d within the events after the clear", value));
+    set_threshold(256);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -783,6 +842,7 @@ module tb_link_mgr;
     test_mode_mismatch();
     test_scores();
     test_counters();
+    test_clear_under_traffic();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_link_mgr failed");
