@@ -208,8 +208,10 @@ Lane monitor, FEC builds   The CRC with bytes 232 to 239 taken as zero and the p
                            beyond the retry window, and acknowledges as in CRC mode modulo
                            512. Every replay is a flit sent within RETRY_DEPTH numbers, equal
                            to its first send, and not acknowledged in a flit that reached the
-                           far adapter more than 96 clocks earlier. Freed counts, pools and
-                           packets as in CRC mode.
+                           far adapter more than 96 clocks earlier. Acknowledges still on
+                           their way when the transmitter stops for a retrain are not
+                           counted, because a retraining adapter may ignore them. Freed
+                           counts, pools and packets as in CRC mode.
 Upstream driver            Parity of CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT. No grant
                            without CXSACTIVEACK, at most 15 credits, CXSACTIVEACK not falling
                            in RUN or with credits out.

@@ -536,6 +536,7 @@ class snz_tb_lane_monitor;
     // Markers, PRBS (unused lanes active) or an idle lane set: no flit here.
     // After a link down or far reset the next session starts from scratch.
     if (window_marker || window_unused || window == '0) begin
+      if (in_data && fec) fec_break();
       if (in_data) data_breaks++;
       in_data   = 1'b0;
       in_replay = 1'b0;
@@ -548,6 +549,7 @@ class snz_tb_lane_monitor;
     // A flit that ends in an all-zero beat was cut by a lane mode change,
     // which only a link down may do (the environment checks that)
     if (cfg.beats > 1 && window[2047:1536] == '0) begin
+      if (in_data && fec) fec_break();
       if (in_data) data_breaks++;
       in_data     = 1'b0;
       in_replay   = 1'b0;
@@ -621,7 +623,7 @@ class snz_tb_lane_monitor;
 
   // A flipped bit in the first lane word of the flit, applied by the PHY
   function void corrupt_flit();
-    if (!flip_add(window_time, used[0], 32'h1)) return;
+    if (!flip_add(window_time, used[0], 32'h0)) return;
     corrupt_now = 1'b1;
     corrupted++;
   endfunction
@@ -897,6 +899,18 @@ class snz_tb_lane_monitor;
     end else begin
       fec_data_flit(f);
     end
+  endfunction
+
+  // The transmitter has stopped for a retrain, and acknowledges that reach
+  // it from now on may be ignored, so only those settled by now are kept
+  function void fec_break();
+    while (fec_ack_time.size() != 0 && fec_ack_time[0] + ack_slack <= window_time) begin
+      fec_ack_settled = fec_ack_value.pop_front();
+      void'(fec_ack_time.pop_front());
+    end
+    fec_ack_time.delete();
+    fec_ack_value.delete();
+    fec_replay_next = -1;
   endfunction
 
   function void fec_check_header(snz_tb_flit f);

@@ -95,7 +95,8 @@ interface snz_tb_phy_if (
 
   // Targeted corruption: the bits set in flip_mask[i] of the word sent on
   // flip_lane[i] in clock flip_cycle[i] are inverted on its way through. A
-  // zero mask inverts bit 0, as requests without a mask always did.
+  // zero mask inverts bit 0 of the received word that starts inside the
+  // word sent, as requests did before masks existed.
   longint            flip_cycle [1024];
   int unsigned       flip_lane [1024];
   logic [31:0]       flip_mask [1024];

@@ -26,6 +26,10 @@ module snz_tb_phy #(
   int unsigned error_lane;
   int unsigned error_bit;
   logic [31:0] flip_bits [LANES];
+  logic [63:0] flip_pair [LANES];
+  logic [31:0] flip_word;
+  int unsigned flip_at_lane;
+  longint      flip_at;
   logic [31:0] ber_bits [LANES];
   logic [63:0] ber_state;
   real         ber_rate;
@@ -114,12 +118,23 @@ module snz_tb_phy #(
       ber_rate = 0.0;
     end
 
-    // Bits of each lane that flip requests hit in this clock
-    for (int l = 0; l < LANES; l++) flip_bits[l] = '0;
+    // Flip requests that hit this clock. A request without a mask inverts
+    // bit 0 of the received word, as before masks existed. A mask belongs to
+    // the transmitted word, so it follows that word across a bit offset.
+    for (int l = 0; l < LANES; l++) begin
+      flip_bits[l] = '0;
+      flip_pair[l] = '0;
+    end
     for (int unsigned i = 0; i < pif.flip_count; i++) begin
-      if (pif.flip_lane[i] < LANES
-          && (32 * (now + 1) - longint'(pif.delay_bits[pif.flip_lane[i]])) / 32 == pif.flip_cycle[i]) begin
-        flip_bits[pif.flip_lane[i]] |= pif.flip_mask[i] == '0 ? 32'h1 : pif.flip_mask[i];
+      flip_at_lane = pif.flip_lane[i];
+      if (flip_at_lane >= LANES) continue;
+      flip_at = (32 * (now + 1) - longint'(pif.delay_bits[flip_at_lane])) / 32;
+      if (pif.flip_mask[i] == '0) begin
+        if (flip_at == pif.flip_cycle[i]) flip_bits[flip_at_lane] |= 32'h1;
+      end else if (flip_at == pif.flip_cycle[i]) begin
+        flip_pair[flip_at_lane][31:0] |= pif.flip_mask[i];
+      end else if (flip_at + 1 == pif.flip_cycle[i]) begin
+        flip_pair[flip_at_lane][63:32] |= pif.flip_mask[i];
       end
     end
 
@@ -136,9 +151,12 @@ module snz_tb_phy #(
           rx_word = pair[shift+:32];
         end
       end
-      if (pos >= 0 && flip_bits[l] != '0) begin
-        rx_word ^= flip_bits[l];
-        pif.flips_applied++;
+      if (pos >= 0) begin
+        flip_word = flip_bits[l] ^ flip_pair[l][shift+:32];
+        if (flip_word != '0) begin
+          rx_word ^= flip_word;
+          pif.flips_applied++;
+        end
       end
       if (pif.stuck[l]) begin
         rx_word = {32{pif.stuck_value[l]}};

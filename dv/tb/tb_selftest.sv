@@ -590,6 +590,7 @@ module tb_selftest #(
     bit                   locked;
     longint               phase;
     bit [2047:0]          window;
+    bit [31:0]            previous [68];
     longint               flits;
     longint               clean;
     longint               corrected_flits;
@@ -605,11 +606,19 @@ module tb_selftest #(
       for (int l = 0; l < 64; l++) lane_symbols[l] = 0;
     endfunction
 
+    // Lane words as sent, undoing the bit offset of each lane's delay
     function void sample();
       int unsigned markers;
       int unsigned beat;
+      bit [31:0]   word [68];
+      foreach (lanes[i]) begin
+        bit [63:0] pair;
+        pair            = {pif.rx[lanes[i]], previous[lanes[i]]};
+        word[lanes[i]]  = pair[pif.delay_bits[lanes[i]]%32+:32];
+        previous[lanes[i]] = pif.rx[lanes[i]];
+      end
       markers = 0;
-      foreach (lanes[i]) if (pif.rx[lanes[i]] == ALIGN_MARKER) markers++;
+      foreach (lanes[i]) if (word[lanes[i]] == ALIGN_MARKER) markers++;
       if (markers == cfg.data_lanes) begin
         locked = 1'b1;
         phase  = snz_tb_cycle;
@@ -617,7 +626,7 @@ module tb_selftest #(
       end
       if (!locked) return;
       beat = int'((snz_tb_cycle - phase) % cfg.beats);
-      foreach (lanes[i]) window[512*beat+32*i+:32] = pif.rx[lanes[i]];
+      foreach (lanes[i]) window[512*beat+32*i+:32] = word[lanes[i]];
       if (beat == cfg.beats - 1 && window != '0) decode();
     endfunction
 
@@ -726,7 +735,7 @@ module tb_selftest #(
       fec_vif[d].sb_delay        = 0;
       fec_vif[d].seed            = cfg.seed * 2 + d + 1;
       fec_vif[d].errors_injected = 0;
-      for (int l = 0; l < MAX_LANES; l++) fec_vif[d].delay_bits[l] = 32 * 6;
+      for (int l = 0; l < MAX_LANES; l++) fec_vif[d].delay_bits[l] = 32 * 6 + (l == 0 ? 0 : source[d].rng.range(0, 31));
       probe[d] = new(cfg, fec_vif[d], source[d].lanes);
     end
     source[0].partner = source[1];
@@ -817,17 +826,38 @@ module tb_selftest #(
                                 lmon[0].fec_bad_data, lmon[0].fec_bad_idle));
     fec_compare(lmon[0], probe[0], "bad flits");
 
+    // Replays and NAK runs as kinds
+    source[0].add_packet(0, 64, 1'b1);
+    run_clocks(4 * cfg.beats);
+    lmon[0].lose_data(9'(source[0].seq - 1), 1);
+    lmon[0].symbol_error(0, 30, 8'h11, FLIT_REPLAY);
+    source[0].replay_q.push_back(9'(source[0].seq - 1));
+    source[0].replay_q.push_back(9'(source[0].seq - 1));
+    fec_wait_placed(lmon[0], source[0], 400);
+    lmon[0].lose_next(FLIT_NAK, 1);
+    source[0].nak_first_q.push_back(7);
+    source[0].nak_count_q.push_back(2);
+    fec_wait_placed(lmon[0], source[0], 400);
+    snz_tb_log::check(lmon[0].fec_bad_replay == 1 && lmon[0].fec_bad_nak == 1
+                      && lmon[0].fec_bad_data + lmon[0].fec_bad_idle == 10,
+                      $sformatf("fec lanes: %0d replays, %0d flits with a NAK run and %0d flits in all made bad, 1, 1 and 10 requested",
+                                lmon[0].fec_bad_replay, lmon[0].fec_bad_nak, lmon[0].fec_bad_data + lmon[0].fec_bad_idle));
+    fec_compare(lmon[0], probe[0], "replays and NAK runs");
+
     // One lane inverted: corrected in the large build, bad in the small one
+    errors = lmon[0].fec_bad_data + lmon[0].fec_bad_idle;
+    bits   = lmon[0].fec_corrected_lane[cfg.data_lanes-1] + lmon[0].fec_corrected_lane[7];
     lmon[0].lane_flit(cfg.data_lanes - 1, FLIT_ANY);
     lmon[0].lane_flit(7, FLIT_DATA);
     fec_wait_placed(lmon[0], source[0], 400);
+    errors = lmon[0].fec_bad_data + lmon[0].fec_bad_idle - errors;
+    bits   = lmon[0].fec_corrected_lane[cfg.data_lanes-1] + lmon[0].fec_corrected_lane[7] - bits;
     if (!cfg.is_small) begin
-      snz_tb_log::check(lmon[0].fec_corrected_lane[63] == 4 && lmon[0].fec_corrected_lane[7] == 4,
-                        $sformatf("fec lanes: lane flits corrected %0d times on lane 63 and %0d on lane 7",
-                                  lmon[0].fec_corrected_lane[63], lmon[0].fec_corrected_lane[7]));
+      snz_tb_log::check(errors == 0 && bits == 8,
+                        $sformatf("fec lanes: two lane flits gave %0d bad flits and %0d corrections on their lanes",
+                                  errors, bits));
     end else begin
-      snz_tb_log::check(lmon[0].fec_bad_data == 5 || lmon[0].fec_bad_data == 6,
-                        $sformatf("fec lanes: %0d data flits bad after two lane flits", lmon[0].fec_bad_data));
+      snz_tb_log::check(errors == 2, $sformatf("fec lanes: two lane flits gave %0d bad flits", errors));
     end
     fec_compare(lmon[0], probe[0], "lane flits");
 
