@@ -844,11 +844,12 @@ fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
 clocks, a corrupted flit, acknowledges and freed counts held back) and checks
 that it is flagged.
 
-The FEC part runs the transmitter in FEC mode through two behavioral PHYs,
-with a decoder of the testbench on each far side. It sends more than 512
+The FEC part runs the transmitter in FEC mode through two behavioral PHYs
+whose lanes have bit offsets of 0 to 31, with a decoder of the testbench on
+each far side. It sends more than 512
 data flits each way with replays and a NAK run, places 24 symbol errors,
-two-symbol errors, losses by number and kind, lane flits and a flit error
-rate, and checks that the far decoder finds each correction at the symbol
+two-symbol errors, losses by number, transmission and kind (idle, new data,
+replay and NAK flits), lane flits and a flit error rate, and checks that the far decoder finds each correction at the symbol
 requested and the same bad flits and corrected lanes that the monitor
 counted. It checks the random bit error count against its expected value
 within five standard deviations. It then spoils one field at a time (a
