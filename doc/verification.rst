@@ -162,6 +162,24 @@ Count                           Flits or symbols
 ``nak_runs``                    NAK runs seen, with their first number, count and clock
 ==============================  ================================================================
 
+The tests below check the faults against the adapter. They are listed in
+``dv/tests/fec_infra_tests.txt``, and ``dv/tests/fec_reuse_tests.txt`` runs
+the released ``bringup`` in both FEC builds.
+
+===================  ===============================================================  =====================
+Test                 Stimulus and purpose                                             Builds
+===================  ===============================================================  =====================
+fec_fault_smoke      Three symbol errors, a lane flit, a two-symbol error, a lost     large_fec, small_fec
+                     idle flit and a lost data flit in each direction under
+                     traffic. CORRECTED_FLITS, UNCORRECTABLE_FLITS,
+                     BAD_AFTER_CORRECTION, CRC_ERRORS and every CORRECTED_SYMBOLS
+                     of the far die equal the monitor's counts, nothing is lost
+fec_ber_smoke        Random bit errors at 1e-5 per bit under traffic. The error       large_fec, small_fec
+                     count of each direction within five standard deviations of
+                     the rate, corrected symbols at each far die and no more of
+                     them than bit errors, nothing is lost
+===================  ===============================================================  =====================
+
 12.2 Checks
 ===========
 

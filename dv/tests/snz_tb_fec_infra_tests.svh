@@ -69,12 +69,60 @@ class snz_tb_fec_infra_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Random bit errors under traffic
+  // ---------------------------------------------------------------------------
+  // The error count of each direction must fit the rate, every packet must
+  // arrive, and the far die must have corrected symbols, no more of them
+  // than bit errors were placed.
+  static task fec_ber_smoke(snz_tb_env env);
+    real       rate;
+    longint    start_cycle;
+    longint    clocks;
+    longint    errors [2];
+    real       expected;
+    bit [31:0] value;
+    longint    symbols;
+    rate = 1.0e-5;
+    env.bring_up();
+    env.traffic(4, 512, 2, 10, 8);
+    env.add_packets(env.cfg.is_small ? 200 : 400);
+    for (int d = 0; d < 2; d++) errors[d] = env.pif[d].errors_injected;
+    env.phy_ber(rate);
+    start_cycle = snz_tb_cycle;
+    while (env.drivers_busy() && snz_tb_cycle - start_cycle < 400000) env.clocks(64);
+    env.phy_ber(0.0);
+    clocks = snz_tb_cycle - start_cycle;
+    env.drain(300000);
+    for (int d = 0; d < 2; d++) begin
+      errors[d] = env.pif[d].errors_injected - errors[d];
+      expected  = rate * 32.0 * real'(env.cfg.phys_lanes) * real'(clocks);
+      $display("MEASURE fec_ber_smoke %s: %0d bit errors in %0d clocks, %0.1f expected", env.lmon[d].name,
+               errors[d], clocks, expected);
+      snz_tb_log::check(real'(errors[d]) > expected - 5.0 * $sqrt(expected)
+                        && real'(errors[d]) < expected + 5.0 * $sqrt(expected),
+                        $sformatf("fec_ber_smoke %s: %0d bit errors, %0.1f expected", env.lmon[d].name, errors[d],
+                                  expected));
+      symbols = 0;
+      for (int l = 0; l < int'(env.cfg.data_lanes); l++) begin
+        env.read_reg(1 - d, 12'(CORRECTED_SYMBOLS + 4 * l), value);
+        symbols += value;
+      end
+      $display("MEASURE fec_ber_smoke %s: %0d corrected symbols at the far die", env.lmon[d].name, symbols);
+      snz_tb_log::check(symbols != 0 && symbols <= errors[d],
+                        $sformatf("fec_ber_smoke %s: %0d corrected symbols for %0d bit errors", env.lmon[d].name,
+                                  symbols, errors[d]));
+    end
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
     found = 1'b1;
     case (name)
       "fec_fault_smoke": fec_fault_smoke(env);
+      "fec_ber_smoke":   fec_ber_smoke(env);
       default: found = 1'b0;
     endcase
   endtask
