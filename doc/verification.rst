@@ -162,6 +162,24 @@ Count                           Flits or symbols
 ``nak_runs``                    NAK runs seen, with their first number, count and clock
 ==============================  ================================================================
 
+The tests below check the faults against the adapter. They are listed in
+``dv/tests/fec_infra_tests.txt``, and ``dv/tests/fec_reuse_tests.txt`` runs
+the released ``bringup`` in both FEC builds.
+
+===================  ===============================================================  =====================
+Test                 Stimulus and purpose                                             Builds
+===================  ===============================================================  =====================
+fec_fault_smoke      Three symbol errors, a lane flit, a two-symbol error, a lost     large_fec, small_fec
+                     idle flit and a lost data flit in each direction under
+                     traffic. CORRECTED_FLITS, UNCORRECTABLE_FLITS,
+                     BAD_AFTER_CORRECTION, CRC_ERRORS and every CORRECTED_SYMBOLS
+                     of the far die equal the monitor's counts, nothing is lost
+fec_ber_smoke        Random bit errors at 1e-5 per bit under traffic. The error       large_fec, small_fec
+                     count of each direction within five standard deviations of
+                     the rate, corrected symbols at each far die and no more of
+                     them than bit errors, nothing is lost
+===================  ===============================================================  =====================
+
 12.2 Checks
 ===========
 
@@ -208,8 +226,10 @@ Lane monitor, FEC builds   The CRC with bytes 232 to 239 taken as zero and the p
                            beyond the retry window, and acknowledges as in CRC mode modulo
                            512. Every replay is a flit sent within RETRY_DEPTH numbers, equal
                            to its first send, and not acknowledged in a flit that reached the
-                           far adapter more than 96 clocks earlier. Freed counts, pools and
-                           packets as in CRC mode.
+                           far adapter more than 96 clocks earlier. Acknowledges still on
+                           their way when the transmitter stops for a retrain are not
+                           counted, because a retraining adapter may ignore them. Freed
+                           counts, pools and packets as in CRC mode.
 Upstream driver            Parity of CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT. No grant
                            without CXSACTIVEACK, at most 15 credits, CXSACTIVEACK not falling
                            in RUN or with credits out.
@@ -842,11 +862,12 @@ fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
 clocks, a corrupted flit, acknowledges and freed counts held back) and checks
 that it is flagged.
 
-The FEC part runs the transmitter in FEC mode through two behavioral PHYs,
-with a decoder of the testbench on each far side. It sends more than 512
+The FEC part runs the transmitter in FEC mode through two behavioral PHYs
+whose lanes have bit offsets of 0 to 31, with a decoder of the testbench on
+each far side. It sends more than 512
 data flits each way with replays and a NAK run, places 24 symbol errors,
-two-symbol errors, losses by number and kind, lane flits and a flit error
-rate, and checks that the far decoder finds each correction at the symbol
+two-symbol errors, losses by number, transmission and kind (idle, new data,
+replay and NAK flits), lane flits and a flit error rate, and checks that the far decoder finds each correction at the symbol
 requested and the same bad flits and corrected lanes that the monitor
 counted. It checks the random bit error count against its expected value
 within five standard deviations. It then spoils one field at a time (a
