@@ -135,7 +135,7 @@ class snz_tb_fec_tests;
   // Sequence numbers and waits
   // ---------------------------------------------------------------------------
   static function int unsigned next_seq(snz_tb_env env, int unsigned d);
-    return int'(env.lmon[d].next_seq) % SEQ_MOD;
+    return env.lmon[d].fec_next % SEQ_MOD;
   endfunction
 
   static function int unsigned seq_add(int unsigned seq, int unsigned step);
@@ -178,14 +178,14 @@ class snz_tb_fec_tests;
   static task wait_seq_range(snz_tb_env env, int unsigned d, int unsigned low, int unsigned high, longint timeout,
                              string label);
     longint start_cycle;
-    bit     inside;
+    bit     reached;
     start_cycle = snz_tb_cycle;
-    inside      = 1'b0;
-    while (!inside && snz_tb_cycle - start_cycle < timeout) begin
+    reached      = 1'b0;
+    while (!reached && snz_tb_cycle - start_cycle < timeout) begin
       env.clocks(1);
-      inside = next_seq(env, d) >= low && next_seq(env, d) < high;
+      reached = next_seq(env, d) >= low && next_seq(env, d) < high;
     end
-    snz_tb_log::check(inside, $sformatf("%s %s: sequence %0d to %0d not reached within %0d clocks", label,
+    snz_tb_log::check(reached, $sformatf("%s %s: sequence %0d to %0d not reached within %0d clocks", label,
                                         env.lmon[d].name, low, high - 1, timeout));
   endtask
 
@@ -349,9 +349,9 @@ class snz_tb_fec_tests;
       for (int l = 0; l < LANES; l++) begin
         snz_tb_log::check(s[r][l] == tally[d][l], $sformatf("%s: die %s CORRECTED_SYMBOLS[%0d] reads %0d, %0d placed",
                                                             label, die_name(r), l, s[r][l], tally[d][l]));
-        snz_tb_log::check(env.lmon[d].fec_lane_corrected[l] == tally[d][l],
+        snz_tb_log::check(env.lmon[d].fec_corrected_lane[l] == tally[d][l],
                           $sformatf("%s %s: monitor placed %0d corrections on lane %0d, the test %0d", label,
-                                    env.lmon[d].name, env.lmon[d].fec_lane_corrected[l], l, tally[d][l]));
+                                    env.lmon[d].name, env.lmon[d].fec_corrected_lane[l], l, tally[d][l]));
       end
       snz_tb_log::check(env.lmon[d].replays == 0 && bad_flits(env, d) == 0,
                         $sformatf("%s %s: %0d flits replayed, %0d made bad", label, env.lmon[d].name,
@@ -396,26 +396,23 @@ class snz_tb_fec_tests;
     read_both(env, c);
     for (int d = 0; d < 2; d++) begin
       int unsigned r;
-      longint      wrong;
       r = 1 - d;
       read_symbols(env, r, s);
-      wrong = 0;
-      for (int l = 0; l < LANES; l++) wrong += s[l];
       $display("MEASURE %s %s: %0d bad data flits, %0d uncorrectable, %0d bad after correction, %0d flits replayed",
                label, env.lmon[d].name, env.lmon[d].fec_bad_data, delta_of(c[r], base[r], UNCORRECTABLE),
                delta_of(c[r], base[r], BAD_AFTER), delta_of(c[d], base[d], FLITS_REPLAYED));
       snz_tb_log::check(env.lmon[d].fec_bad_data == count && env.lmon[d].fec_bad_idle == 0,
                         $sformatf("%s %s: %0d data and %0d idle flits made bad, expected %0d data flits", label,
                                   env.lmon[d].name, env.lmon[d].fec_bad_data, env.lmon[d].fec_bad_idle, count));
-      snz_tb_log::check(delta_of(c[r], base[r], UNCORRECTABLE) + delta_of(c[r], base[r], BAD_AFTER) == count,
-                        $sformatf("%s: die %s UNCORRECTABLE_FLITS and BAD_AFTER_CORRECTION rose by %0d and %0d, expected %0d together",
-                                  label, die_name(r), delta_of(c[r], base[r], UNCORRECTABLE),
-                                  delta_of(c[r], base[r], BAD_AFTER), count));
-      // A wrongly corrected codeword counts its one symbol, and its flit fails
-      // the CRC
-      snz_tb_log::check(wrong == delta_of(c[r], base[r], BAD_AFTER),
-                        $sformatf("%s: die %s counts %0d corrected symbols for %0d flits bad after correction",
-                                  label, die_name(r), wrong, delta_of(c[r], base[r], BAD_AFTER)));
+      // The outcome of each bad flit and its wrongly corrected symbols follow
+      // from the testbench's decoder
+      expect_delta(c[r], base[r], r, UNCORRECTABLE, env.lmon[d].fec_bad_uncorrectable, label);
+      expect_delta(c[r], base[r], r, BAD_AFTER, env.lmon[d].fec_bad_after_correction, label);
+      for (int l = 0; l < LANES; l++) begin
+        snz_tb_log::check(s[l] == env.lmon[d].fec_corrected_lane[l],
+                          $sformatf("%s: die %s CORRECTED_SYMBOLS[%0d] reads %0d, the decoder model gives %0d", label,
+                                    die_name(r), l, s[l], env.lmon[d].fec_corrected_lane[l]));
+      end
       expect_delta(c[r], base[r], r, CRC_ERRORS, count, label);
       expect_delta(c[r], base[r], r, CORRECTED_FLITS, 0, label);
       expect_delta(c[r], base[r], r, SEQ_ERRORS, count, label);
@@ -438,7 +435,7 @@ class snz_tb_fec_tests;
   // ---------------------------------------------------------------------------
   // Losses
   // ---------------------------------------------------------------------------
-  // Finding 16: three lost data flits inside one round trip, each direction,
+  // Finding 16: three lost data flits reached one round trip, each direction,
   // five times. Only the first run starts at the oldest unacknowledged flit.
   static task fec_losses_one_trip(snz_tb_env env);
     counters_t base [2];
@@ -594,27 +591,26 @@ class snz_tb_fec_tests;
     count[1] = 2;
     env.bring_up();
     saturate(env, 1'b1);
-    read_both(env, base);
 
-    // Runs 509 to 1 A->B and 511 to 0 B->A
+    // Run 509 to 1 A->B, then 511 to 0 B->A, one direction at a time so that
+    // no NAK run rides on a lost flit
     for (int d = 0; d < 2; d++) begin
+      bit whole;
+      read_both(env, base);
       bad0[d]     = bad_flits(env, d);
       replays0[d] = env.lmon[d].replays;
       wait_seq_range(env, d, 400, 500, 20000, label);
       for (int k = 0; k < int'(count[d]); k++) env.lmon[d].lose_data(seq_add(first[d], k), 0);
-    end
-    for (int d = 0; d < 2; d++) wait_bad(env, d, bad0[d] + count[d], 20000, label);
-    env.clocks(2000);
-    read_both(env, c);
-    for (int d = 0; d < 2; d++) begin
-      bit whole;
+      wait_bad(env, d, bad0[d] + count[d], 20000, label);
+      env.clocks(2000);
+      read_both(env, c);
       whole = 1'b0;
-      foreach (env.lmon[1-d].nak_first[i]) begin
-        if (env.lmon[1-d].nak_first[i] == first[d] && env.lmon[1-d].nak_count[i] == count[d]) whole = 1'b1;
+      foreach (env.lmon[1-d].nak_run_first[i]) begin
+        if (env.lmon[1-d].nak_run_first[i] == first[d] && env.lmon[1-d].nak_run_count[i] == count[d]) whole = 1'b1;
       end
       snz_tb_log::check(whole, $sformatf("%s %s: no NAK run from %0d of %0d numbers seen, runs from %p of %p", label,
-                                         env.lmon[1-d].name, first[d], count[d], env.lmon[1-d].nak_first,
-                                         env.lmon[1-d].nak_count));
+                                         env.lmon[1-d].name, first[d], count[d], env.lmon[1-d].nak_run_first,
+                                         env.lmon[1-d].nak_run_count));
       expect_delta(c[1-d], base[1-d], 1 - d, SEQ_ERRORS, 1, label);
       expect_delta(c[1-d], base[1-d], 1 - d, CRC_ERRORS, count[d], label);
       expect_delta(c[1-d], base[1-d], 1 - d, DUPLICATES, 0, label);
@@ -664,8 +660,10 @@ class snz_tb_fec_tests;
     counters_t c [2];
     longint    outage;
     longint    replays0;
+    longint    replays_now;
     longint    behind_max;
     longint    start_cycle;
+    bit        crossed;
     string     label;
     label  = "fec_timer_behind";
     outage = 700;
@@ -684,11 +682,29 @@ class snz_tb_fec_tests;
     wait_seq_range(env, 0, 420, 440, 20000, label);
     env.lmon[1].lose_next(FLIT_ANY, outage);
     behind_max  = 0;
+    crossed     = 1'b0;
+    replays_now = replays0;
     start_cycle = snz_tb_cycle;
     while (bad_flits(env, 1) < outage && snz_tb_cycle - start_cycle < 4 * outage) begin
       env.clocks(1);
       env.model.last_progress = snz_tb_cycle;
-      if (env.lmon[0].fec_replay_behind > behind_max) behind_max = env.lmon[0].fec_replay_behind;
+
+      // With no A->B flit lost, B has taken every flit sent before a replay,
+      // so its expected number is A's next number, and a timer replay sends
+      // the oldest flit that A has not seen acknowledged
+      if (env.lmon[0].replays != replays_now) begin
+        int unsigned expected;
+        int unsigned oldest;
+        int unsigned behind;
+        replays_now = env.lmon[0].replays;
+        expected    = next_seq(env, 0);
+        oldest      = seq_add(env.lmon[1].fec_ack_good, 1);
+        behind      = (expected + SEQ_MOD - oldest) % SEQ_MOD;
+        snz_tb_log::info($sformatf("%s: replay of %0d with B expecting %0d, %0d behind", label, oldest, expected,
+                                   behind));
+        if (behind > behind_max) behind_max = behind;
+        if (behind > 128 && oldest > expected) crossed = 1'b1;
+      end
     end
     idle_clocks(env, 3000);
     read_both(env, c);
@@ -696,7 +712,9 @@ class snz_tb_fec_tests;
              label, delta_of(c[0], base[0], REPLAY_TIMEOUTS), delta_of(c[0], base[0], FLITS_REPLAYED), behind_max);
     snz_tb_log::check(delta_of(c[0], base[0], REPLAY_TIMEOUTS) >= 1, $sformatf("%s: the replay timer never expired",
                                                                               label));
-    snz_tb_log::check(behind_max > 128, $sformatf("%s: timer replays at most %0d behind e", label, behind_max));
+    snz_tb_log::check(behind_max > 128 && crossed,
+                      $sformatf("%s: timer replays at most %0d behind e, across the wrap %0d", label, behind_max,
+                                crossed));
     snz_tb_log::check(env.lmon[0].replays - replays0 == delta_of(c[0], base[0], FLITS_REPLAYED),
                       $sformatf("%s: %0d replay flits on the wire, FLITS_REPLAYED rose by %0d", label,
                                 env.lmon[0].replays - replays0, delta_of(c[0], base[0], FLITS_REPLAYED)));
