@@ -223,7 +223,7 @@ class snz_tb_fec_tests;
     string     label;
     label = "fec_bringup";
     expect_fec_build(env, label);
-    build_expected = {snz_tb_reg_tests::build_value(env) >> 24, env.cfg.is_small ? 24'h011023 : 24'h044042};
+    build_expected = {8'(snz_tb_reg_tests::build_value(env) >> 24), env.cfg.is_small ? 24'h011023 : 24'h044042};
 
     // Reset values
     env.reset(1'b0);
@@ -449,27 +449,29 @@ class snz_tb_fec_tests;
     saturate(env, 1'b1);
     env.clocks(1500);
     for (int round = 0; round < 5; round++) begin
-      read_both(env, base);
       for (int d = 0; d < 2; d++) begin
         int unsigned first;
+        string       round_label;
+        round_label = $sformatf("%s round %0d %s", label, round, env.lmon[d].name);
+        read_both(env, base);
         bad0[d] = bad_flits(env, d);
         first   = seq_add(next_seq(env, d), 16);
         env.lmon[d].lose_data(first, 0);
         env.lmon[d].lose_data(seq_add(first, 6), 0);
         env.lmon[d].lose_data(seq_add(first, 13), 0);
+        wait_bad(env, d, bad0[d] + 3, 5000, round_label);
+        env.clocks(2000);
+        read_both(env, c);
+        expect_delta(c[1-d], base[1-d], 1 - d, CRC_ERRORS, 3, round_label);
+        expect_delta(c[1-d], base[1-d], 1 - d, SEQ_ERRORS, 3, round_label);
+        expect_delta(c[1-d], base[1-d], 1 - d, SEL_NAKS_SENT, 3, round_label);
+        expect_delta(c[1-d], base[1-d], 1 - d, DUPLICATES, 0, round_label);
+        expect_delta(c[d], base[d], d, SEL_NAKS_RECEIVED, 3, round_label);
+        expect_delta(c[d], base[d], d, REPLAYS, 3, round_label);
+        expect_delta(c[d], base[d], d, FLITS_REPLAYED, 3, round_label);
+        expect_delta(c[d], base[d], d, REPLAY_TIMEOUTS, 0, round_label);
+        expect_no_retrain(env, c, round_label);
       end
-      for (int d = 0; d < 2; d++) wait_bad(env, d, bad0[d] + 3, 5000, label);
-      env.clocks(2000);
-      read_both(env, c);
-      for (int d = 0; d < 2; d++) begin
-        expect_delta(c[1-d], base[1-d], 1 - d, CRC_ERRORS, 3, label);
-        expect_delta(c[1-d], base[1-d], 1 - d, SEQ_ERRORS, 3, label);
-        expect_delta(c[1-d], base[1-d], 1 - d, SEL_NAKS_SENT, 3, label);
-        expect_delta(c[d], base[d], d, REPLAYS, 3, label);
-        expect_delta(c[d], base[d], d, FLITS_REPLAYED, 3, label);
-        expect_delta(c[d], base[d], d, REPLAY_TIMEOUTS, 0, label);
-      end
-      expect_no_retrain(env, c, $sformatf("%s round %0d", label, round));
     end
     env.stop_traffic();
     env.drain(300000);
