@@ -479,8 +479,8 @@ class snz_tb_fec_tests;
   endtask
 
   // One data flit lost A->B, and with it the flit that carries its NAK run
-  // (kind 0), its first replay (kind 1), or only idle flits each way (kind 2).
-  // Data runs A->B only, so B sends idle flits unless it replays.
+  // (kind 0) or its first replay (kind 1). Data runs A->B only, so B sends
+  // idle flits unless it replays. Kind 2 loses only idle flits each way.
   static task fec_lost(snz_tb_env env, int unsigned kind);
     counters_t base [2];
     counters_t c [2];
@@ -495,9 +495,15 @@ class snz_tb_fec_tests;
       snz_tb_log::check(value == RETRAIN_DEFAULT, $sformatf("%s: die %s RETRAIN_THRESHOLD reads %0d", label,
                                                             die_name(d), value));
     end
-    env.traffic(64, 512, 1, 20, 8);
-    for (int p = 0; p < env.cfg.ports; p++) env.drv[0][p].pkt_limit = 64'd1_000_000_000;
-    env.model.last_progress = snz_tb_cycle;
+    // Light traffic both ways leaves idle flits between data flits
+    if (kind == 2) begin
+      env.traffic(16, 128, 1, 100, 64);
+      env.add_packets(64'd1_000_000_000);
+    end else begin
+      env.traffic(64, 512, 1, 20, 8);
+      for (int p = 0; p < env.cfg.ports; p++) env.drv[0][p].pkt_limit = 64'd1_000_000_000;
+      env.model.last_progress = snz_tb_cycle;
+    end
     env.clocks(1500);
 
     for (int round = 0; round < 3; round++) begin
