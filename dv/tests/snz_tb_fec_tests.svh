@@ -344,7 +344,7 @@ class snz_tb_fec_tests;
       read_symbols(env, r, s[r]);
       expect_delta(c[r], base[r], r, CORRECTED_FLITS, 4 * 64, label);
       foreach (counter_names[i]) begin
-        if (i != CORRECTED_FLITS && i != LANE_RUNS) expect_delta(c[r], base[r], r, i, 0, label);
+        if (i != CORRECTED_FLITS) expect_delta(c[r], base[r], r, i, 0, label);
       end
       for (int l = 0; l < LANES; l++) begin
         snz_tb_log::check(s[r][l] == tally[d][l], $sformatf("%s: die %s CORRECTED_SYMBOLS[%0d] reads %0d, %0d placed",
