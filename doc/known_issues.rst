@@ -10,9 +10,24 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-No test of ``make test`` fails, and ``dv/tests/known_failures.txt`` lists
-none. A test that fails is listed there and here, one row for each failing
-seed, with its reason.
+A test that fails is listed in ``dv/tests/known_failures.txt`` and here, one
+row for each failing seed, with its reason. The failing tests are given
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - fec_stuck_lane, large_fec, seed 1
+     - The lane monitor fails 11 replayed flits of the replay that follows
+       the lane correction retrain, because it takes an acknowledge as known
+       to the far transmitter 96 clocks after it arrives, also when it
+       arrives in the request step of a retrain. Section 5.4 lets such flits
+       be sent again, and the far side drops them as duplicates. Every other
+       check of the test passes. The fault is in the testbench, not the
+       design.
 
 10.2 Targets and sign-off
 =========================
