@@ -776,6 +776,61 @@ all ten seeds, and reg_link_down one line in the large build and two in the
 small build, because they drive fixed sequences. In them the seed changes at most the written values, the data of
 the flits that the test drives itself and the register values before reset.
 
+12.3.6 FEC mode, correction and replay
+--------------------------------------
+
+The tests below cover the correction and selective replay rules of section
+13, as the tests of section 13.13 of the same names ask. They run in the
+builds given, with the seeds of ``dv/tests/fec_tests.txt``. Each places its
+faults through the lane monitor of section 12.1.1 and reads the counters of
+section 13.10 over APB before and after each step. The expected increments
+come from the rules of section 13 and from the testbench's own decoder, and
+the scoreboard checks every packet.
+
+=====================  ============================================================  ==============
+Test                   Stimulus and checks                                           Builds
+=====================  ============================================================  ==============
+fec_bringup            Registers read with the PHY held not ready, then training     large_fec,
+                       and traffic on every port. BUILD, LANE_CORRECTION_THRESHOLD   small_fec
+                       and every counter at their reset values, no counter of
+                       section 13.10.3 above zero on the clean link, IRQ_STATUS
+                       link_up alone
+fec_symbol_sweep       One symbol error at a time each way, every codeword and       large_fec,
+                       symbol in a seed-shuffled order with random values. Each      small_fec
+                       raises CORRECTED_FLITS and CORRECTED_SYMBOLS of the lane of
+                       section 13.4.4 by one, no other counter moves, no replay
+fec_two_symbols        Two symbol errors in one codeword of 12 data flits each way.  large_fec,
+                       UNCORRECTABLE_FLITS and BAD_AFTER_CORRECTION as the           small_fec
+                       testbench's decoder gives, one run, NAK and replay flit per
+                       bad flit, no timer expiry, no retrain
+fec_losses_one_trip    Three data flits lost within 13 flit cycles, five times each  large_fec,
+                       way, ``retrain_threshold`` 3. Three runs, NAK runs and        small_fec
+                       replays each time, no retrain (finding 16)
+fec_lost_nak           A lost data flit and the flit carrying its NAK run, three     large_fec,
+                       times. Recovery by the NAK timer or a replay timer expiry,    small_fec
+                       copies beyond the first dropped as duplicates, no retrain
+fec_lost_replay        A lost data flit and its first replay, three times. As        large_fec,
+                       fec_lost_nak                                                  small_fec
+fec_lost_idle          Two idle flits lost each way, three times, under light        large_fec,
+                       traffic. CRC_ERRORS only, no run, NAK or replay               small_fec
+fec_wrap               A run from 509 to 1 A->B and from 511 to 0 B->A, each one     large_fec,
+                       NAK run replayed whole. Then a loss at the window edge        small_fec
+                       ``e + RETRY_DEPTH - 1`` with the window full, ``e`` held
+                       back by a lost flit and its lost replay
+fec_timer_behind       B->A flits lost for 400 flit cycles under saturation, with    large_fec
+                       ``replay_timeout`` 200. The timer replay, a whole window
+                       behind ``e`` across 511, is counted as a duplicate alone
+                       (finding 14)
+fec_lane_flit          Every bit of one logical lane inverted in one data flit,      large_fec,
+                       eight flits each way. Large: corrected, four symbols on that  small_fec
+                       lane. Small: uncorrectable and replayed
+fec_stuck_lane         Logical lane 40 A->B stuck at 0 under 13-slot data flits      large_fec
+                       with idle flits between them. One retrain on each die,
+                       LANE_CORRECTION_RUNS 1 and the interrupt on die B,
+                       BAD_FLIT_RUNS unchanged, the spare mapped (findings 15
+                       and 20)
+=====================  ============================================================  ==============
+
 12.4 Measurements
 =================
 
