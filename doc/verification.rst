@@ -208,8 +208,10 @@ Lane monitor, FEC builds   The CRC with bytes 232 to 239 taken as zero and the p
                            beyond the retry window, and acknowledges as in CRC mode modulo
                            512. Every replay is a flit sent within RETRY_DEPTH numbers, equal
                            to its first send, and not acknowledged in a flit that reached the
-                           far adapter more than 96 clocks earlier. Freed counts, pools and
-                           packets as in CRC mode.
+                           far adapter more than 96 clocks earlier. Acknowledges still on
+                           their way when the transmitter stops for a retrain are not
+                           counted, because a retraining adapter may ignore them. Freed
+                           counts, pools and packets as in CRC mode.
 Upstream driver            Parity of CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT. No grant
                            without CXSACTIVEACK, at most 15 credits, CXSACTIVEACK not falling
                            in RUN or with credits out.
@@ -897,11 +899,12 @@ fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
 clocks, a corrupted flit, acknowledges and freed counts held back) and checks
 that it is flagged.
 
-The FEC part runs the transmitter in FEC mode through two behavioral PHYs,
-with a decoder of the testbench on each far side. It sends more than 512
+The FEC part runs the transmitter in FEC mode through two behavioral PHYs
+whose lanes have bit offsets of 0 to 31, with a decoder of the testbench on
+each far side. It sends more than 512
 data flits each way with replays and a NAK run, places 24 symbol errors,
-two-symbol errors, losses by number and kind, lane flits and a flit error
-rate, and checks that the far decoder finds each correction at the symbol
+two-symbol errors, losses by number, transmission and kind (idle, new data,
+replay and NAK flits), lane flits and a flit error rate, and checks that the far decoder finds each correction at the symbol
 requested and the same bad flits and corrected lanes that the monitor
 counted. It checks the random bit error count against its expected value
 within five standard deviations. It then spoils one field at a time (a
