@@ -10,9 +10,9 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-A test that fails is listed in ``dv/tests/known_failures.txt`` and here, one
-row for each failing seed, with its reason. The failing tests are given
-below.
+The tests below fail and are listed in ``dv/tests/known_failures.txt``. A
+test that fails is listed there and here, one row for each failing seed, with
+its reason.
 
 .. list-table::
    :header-rows: 1
@@ -20,14 +20,15 @@ below.
 
    * - Test
      - Reason
-   * - fec_stuck_lane, large_fec, seed 1
-     - The lane monitor fails 11 replayed flits of the replay that follows
-       the lane correction retrain, because it takes an acknowledge as known
-       to the far transmitter 96 clocks after it arrives, also when it
-       arrives in the request step of a retrain. Section 5.4 lets such flits
-       be sent again, and the far side drops them as duplicates. Every other
-       check of the test passes. The fault is in the testbench, not the
-       design.
+   * - unit-link_fec-small, seeds 1 to 5
+     - In the small build the FEC transmit link layer replays a number whose
+       acknowledge reached ``i_far`` three clocks before the tick of the flit
+       cycle, which section 13.6.4 requires to be skipped because the read is
+       issued in the clock before the flit cycle. The receiver drops the copy
+       as a duplicate, so no data is lost, but the flit cycle is wasted and
+       counted in FLITS_REPLAYED. Tests S8, S4 with a full replay queue, the
+       lost head replay, S9 and the retrains under losses show it in every
+       seed. The large build does not.
 
 10.2 Targets and sign-off
 =========================
@@ -109,8 +110,9 @@ The missing features and tests are listed below.
        payload slots, so it is found only once traffic runs (test
        health_idle_stuck_zero).
    * - Link manager unit testbench
-     - The link manager has no unit testbench in the repository. Its behaviour
-       is covered by the top-level tests only.
+     - The link manager testbench checks FEC mode only (section 12.5.3). The
+       behaviour of the link manager in CRC mode is covered by the top-level
+       tests only.
    * - Link unit testbench, bad-flit inputs
      - The link unit testbench leaves the bad-flit inputs of link_rx
        unconnected, so the bad-flit run is checked at the top level only.
@@ -294,3 +296,25 @@ The known weaknesses are listed below.
    * - review_quantum_shares, quanta far apart
      - At quanta far apart only port 0 is checked, and only against a lower
        bound of 0.9 times its quantum share.
+   * - FEC transmit link layer, flits at a retrain
+     - snz_link_tx_fec lets a flit that has entered its CRC stages leave them
+       when a retrain starts, where snz_link_tx drops it, because the encoder
+       needs every flit exactly three clocks after its covered bits (section
+       13.9.1). Such a flit leaves up to three clocks into the retrain and the
+       encoder adds one clock, which the lane drain of the retrain request step
+       covers. This was found by reading the encoder and has not been run at
+       the top level.
+   * - FEC transmit link layer, skipped numbers
+     - Numbers of a queued run are skipped against the registered far
+       acknowledge, so an acknowledge that arrives in the clock of the read is
+       seen one clock late and its flit can still be replayed once. The
+       receiver drops it as a duplicate.
+   * - FEC transmit link layer, freed runs
+     - The run behind the head is checked beside it, so a wholly acknowledged
+       head run leaves without a flit cycle. When two runs in a row are freed,
+       or the last queued run is freed, one flit cycle carries an idle flit.
+   * - FEC transmit link layer, timer expiry stopped by an acknowledge
+     - The timer replay row is read on the registered expiry compare. When an
+       acknowledge that advances arrives in that clock, it clears the timer and
+       no expiry is counted, but the read has already taken the retry buffer
+       port, so that clock takes no new data flit and the row is discarded.

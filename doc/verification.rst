@@ -1071,6 +1071,176 @@ was the lane of the example of section 13.4.5 and the others were on
 included, and failed 10,297 checks, one for each encoder flit. Both ended
 with the failure count and a nonzero exit status.
 
+12.5.3 Link manager testbench
+-----------------------------
+
+``tb_link_mgr`` (``dv/unit/link_mgr``) checks FEC mode of the link manager.
+It is the unit ``link_mgr`` of ``scripts/run_unit.sh`` and runs in both
+builds with seed 1. Four link managers with the parameters of the build are
+connected in pairs by their sideband. Sides 0 and 1 are FEC builds, side 2
+is a FEC build and side 3 a ``FEC = 0`` build. The lane unit is replaced by
+a receiver that reports alignment as soon as its mode is ALIGN, and no lane
+fails the PRBS check. Registers are read and written through the APB port
+of each side.
+
+Only side 0 gets FEC events. The testbench drives them on random clocks and
+counts them in its own model, which also keeps the lane scores of section
+13.7 per counted flit. A report of the model is a lane correction run, and
+the link must then enter RETRAIN within 20 clocks and return to ACTIVE. The
+link manager takes a report into its state machine two clocks after its
+flit is scored, so the two flit cycles after a reporting flit are still
+scored by the model and their runs counted without a retrain (section
+5.9). After a retrain the testbench waits until the sideband of the link is
+quiet, because a local retrain request waits until the far side has been
+seen in ACTIVE. At the checkpoints of the table the score of every lane is
+compared with the model through a hierarchical reference.
+
+The tests are listed below.
+
+=======================  =====================================================================
+Test                     Stimulus and checks
+=======================  =====================================================================
+Reset values             BUILD of every side, the new registers at reset, IRQ_ENABLE bits 7
+                         and 28, and PSLVERR at the new addresses of the ``FEC = 0`` side
+                         and next to them on side 0
+Threshold register       Byte writes of LANE_CORRECTION_THRESHOLD
+Mode mismatch            Sides 0 and 1 reach ACTIVE. Side 2 counts MODE_MISMATCHES equal to
+                         LINK_DOWNS and raises interrupt bit 7, side 3 counts no link down,
+                         and neither leaves the handshake. Flag bit 3 of every sideband
+                         message, read from the sideband bytes
+Scores                   Scattered corrections with no run, one lane in about one counted
+                         flit in 9, a lane in every flit and in 60% of the flits, two lanes
+                         reaching 256 in one flit, thresholds 1 to 12, flits during a
+                         register retrain, threshold 0 with a score saturated at 65535,
+                         then threshold 65535
+Runs counted             LANE_CORRECTION_RUNS and RETRAINS against the model, BAD_FLIT_RUNS
+                         0, interrupt bit 28 set and cleared
+Counters                 The FEC counters, REPLAYS and CORRECTED_SYMBOLS of all 64 lanes
+                         against the model, NAKS_SENT and NAKS_RECEIVED 0, and clears
+=======================  =====================================================================
+
+With seed 1 the large build made 616 checks, with 122 lane correction
+runs and 58 retrains in the model, and the small build 637 checks, with 135
+runs and 65 retrains, and none failed (``make unit-link_mgr-large`` and
+``make unit-link_mgr-small``).
+
+Five scratch copies of the link manager, each with one fault, were run once
+in the large build. Built as above, every copy failed. Four stopped at an
+assertion of the link manager, and the copy that capped the REPLAYS
+increment at 1 failed the REPLAYS check of the testbench. Built again with
+``SYNTHESIS`` defined, so without the assertions, the copies gave the
+results below.
+
+==========================================================  ===============
+Fault                                                       Failed checks
+==========================================================  ===============
+A falling score compared with ``>=`` instead of ``>``        2
+Reported lanes not cleared at the end of a run              24
+At most one corrected symbol counted per lane and flit      8
+The HELLO latched on a mode mismatch                        None
+==========================================================  ===============
+
+The first fault failed only once the threshold boundary test was added,
+which was written for it. The last is seen only by the assertion
+``snz_fsm_mode_mismatch_no_tag``, because the link goes down in either
+case and the latched tag is cleared before the next handshake.
+
+The testbench does not cover a counter clear in the same clock as an
+increment, the counter maxima, or the link manager in CRC mode.
+
+12.5.4 FEC link layer unit testbench
+------------------------------------
+
+``tb_link_fec`` (``dv/unit/link_fec``) connects two FEC link layer pairs back
+to back. On each side ``snz_link_tx_fec`` feeds ``snz_fec_enc``, a channel of
+55 clocks, ``snz_fec_dec`` and the ``snz_link_rx_fec`` of the other side. Each
+receiver's acknowledge, NAK send queue and far fields go to its own side's
+transmitter as the top level wires them. The testbench drives the link
+state, the timeouts and the bad-flit threshold, and plays the link manager's
+retrain rules (a no-progress count of 4 and the bad-flit run). A retrain
+starts on one side, reaches the other side 30 clocks later, stops the asker's
+flits 32 clocks after that, and loses every flit in the channel 16 clocks
+later. Ticks come every clock in the large build, and every fourth clock in
+the small build with the two sides two clocks apart. It is the unit
+``link_fec`` of ``scripts/run_unit.sh`` and runs five seeds in each build.
+
+Expected values come from the specification and from the testbench's own
+code. The channel makes a flit bad with two symbol errors in one codeword,
+places single symbol errors and inverts a lane, and every received flit is
+judged by the reference code of section 12.5.1. A mirror of the receiver
+keeps the timing-free state of section 13.6.2 (numbers received, ``h``, runs
+found, duplicates) and the counting of section 13.5. The checks are listed
+below.
+
+==========================  =================================================================
+Check                       Condition
+==========================  =================================================================
+Scoreboard                  Every payload taken by a transmitter is delivered by the far
+                            receiver exactly once and in order, while the link stays up
+Lanes                       Parity and CRC of every flit, reserved bits, header NAK bit and
+                            map entry 13 zero, slot count at most 13, NAK fields zero
+                            without NAK valid and count 1 to RETRY_DEPTH with it
+Numbers                     New data flits in order modulo 512 and inside the window, idle
+                            flits carrying the next number, replays a copy of the first
+                            send of a number not acknowledged before its read
+Replays                     Each replay requested by a received run, a timer expiry or the
+                            replay after a retrain
+NAK runs                    Each run on the lanes is the run taken with ``o_nak_take``. Each
+                            run the mirror finds is sent once, in order, and every other
+                            run starts at ``e``, covers no number held for 30 clocks and
+                            ends by ``h``. No run waits while flits are sent, and none is
+                            queued during a retrain
+Acknowledge and header      ``o_local_ack`` 511 after link-up and one step per delivery, the
+                            acknowledge and freed counts on the lanes recent local values
+Far fields                  ``o_far`` of every good flit, in order, within the receive
+                            latency
+Counted flits               Outcome and lanes of every corrected or bad flit in order, none
+                            counted before the first good flit, ``o_synced``
+Timing                      A flit 4 clocks after every tick and its covered bits 3 clocks
+                            ahead, delivery 5 clocks after ``i_flit_valid`` on an idle link,
+                            at most one delivery per flit cycle, the replay timer and NAK
+                            timer values
+Counters                    Event totals against the lanes and the mirror: duplicates, runs
+                            found, bad, uncorrectable and bad-after-correction flits,
+                            corrected flits and symbols per lane, SELECTIVE_NAKS_SENT and
+                            _RECEIVED, FLITS_REPLAYED, data flits, bad-flit runs, REPLAYS
+                            between its bounds
+==========================  =================================================================
+
+The tests are the directed cases S1 to S9 of section 8.7.6 and the case of
+section 8.7.5, a whole window lost (a run of RETRY_DEPTH), losses at the
+window edge across the wrap, lost NAK runs, replays and idle flits, bad flits
+before the first good flit, three losses per round trip, the head replay
+lost until a retrain, a link down with held flits, a symbol sweep over every
+codeword and symbol, one inverted lane, a bad-flit run, a good flit with slot
+count 14, and random traffic with gaps, saturation, symbol errors and bad
+flits at 1e-3, 1e-2 and 5e-2 per flit, and with retrains. ``+TEST=`` runs
+the tests whose task name contains the text given, and ``+DEBUG`` lists every
+data and replay flit on the lanes.
+
+.. code-block:: sh
+
+   make unit-link_fec-large unit-link_fec-small JOBS=2
+   build/unit_link_fec_small/obj/tb_link_fec +SEED=1 +TEST=test_s8
+
+The large build passed all five seeds, each with 1,026 checks and about 5.6
+million monitor comparisons. The small build failed all five seeds on the
+known issue of section 10.1 alone, with 1,021 checks passed and 26 to 31
+failed, about 3.1 million monitor comparisons held, and no failure of another
+kind.
+
+The checks were themselves checked against a behavioural stand-in of the two
+link layers, ``dv/unit/link_fec/standin``, which is not part of the product.
+``dv/unit/link_fec/standin/run_planted.sh large build`` runs the testbench
+against the stand-in and then against each of its planted faults, which
+``+PLANT=`` selects. The clean stand-in passes, and each fault must fail a
+check. The faults are a window one too wide, no skip of acknowledged numbers,
+go-back-N replay of a run, no replay after a retrain, idle flits one number
+ahead, the acknowledge taken from ``h``, runs queued during a retrain,
+counting before the first good flit, a wrong lane, found runs starting at
+``e``, the arriving copy delivered at a held ``e``, a timer run that takes
+the first held number, and duplicates not counted.
+
 12.6 Continuous integration
 ===========================
 
