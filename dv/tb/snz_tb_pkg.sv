@@ -319,6 +319,7 @@ package snz_tb_pkg;
   `include "snz_tb_health_tests.svh"
   `include "snz_tb_review_tests.svh"
   `include "snz_tb_cov_tests.svh"
+  `include "snz_tb_fec2_tests.svh"
   `include "snz_tb_tests.svh"
 
 endpackage

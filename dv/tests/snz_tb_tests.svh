@@ -1784,6 +1784,7 @@ class snz_tb_tests;
         if (!found) snz_tb_health_tests::run(env, name, found);
         if (!found) snz_tb_review_tests::run(env, name, found);
         if (!found) snz_tb_cov_tests::run(env, name, found);
+        if (!found) snz_tb_fec2_tests::run(env, name, found);
         if (!found) snz_tb_log::fail({"unknown test ", name});
       end
     endcase
