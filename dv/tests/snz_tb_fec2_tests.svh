@@ -187,6 +187,23 @@ class snz_tb_fec2_tests;
     end
   endfunction
 
+  // A NAK run for number seq on the lanes of die B since clock since, and a
+  // replay of seq after its first send in the present lap
+  static function void expect_requested(snz_tb_env env, int unsigned seq, longint since, string label);
+    bit asked;
+    asked = 1'b0;
+    foreach (env.lmon[1].nak_run_first[i]) begin
+      if (env.lmon[1].nak_run_time[i] >= since
+          && 9'(seq - env.lmon[1].nak_run_first[i]) < env.lmon[1].nak_run_count[i]) begin
+        asked = 1'b1;
+      end
+    end
+    snz_tb_log::check(asked, $sformatf("%s: no NAK run for flit %0d after clock %0d", label, seq, since));
+    snz_tb_log::check(env.lmon[0].fec_sent_count[seq] >= 2,
+                      $sformatf("%s: flit %0d sent %0d time(s) in its lap, expected a replay", label, seq,
+                                env.lmon[0].fec_sent_count[seq]));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Head replay lost until the no-progress count retrains (finding 19)
   // ---------------------------------------------------------------------------
@@ -200,6 +217,7 @@ class snz_tb_fec2_tests;
     longint      mid [2][COUNTS];
     longint      now [2][COUNTS];
     longint      bad0;
+    longint      lap_time;
     int unsigned threshold;
     string       label;
     label     = "fec_lost_head_replay";
@@ -222,7 +240,8 @@ class snz_tb_fec2_tests;
                                 env.lmon[0].fec_bad_data, threshold, LOST));
 
     // One lap later
-    bad0 = env.lmon[0].fec_bad_data;
+    bad0     = env.lmon[0].fec_bad_data;
+    lap_time = snz_tb_cycle;
     env.lmon[0].lose_data(LOST + 1, 0);
     wait_data(env, 0, LOST + 1 + 512 + 200, 200000, label);
     env.stop_traffic();
@@ -233,6 +252,7 @@ class snz_tb_fec2_tests;
                       $sformatf("%s: flit %0d of the second lap not made bad", label, LOST + 1 + 512));
     expect_rise(mid, now, 1, SEQ_ERRORS, 1, {label, ", lap loss"});
     expect_rise(mid, now, 0, FLITS_REPLAYED, 1, {label, ", lap loss"});
+    expect_requested(env, LOST + 1, lap_time, {label, ", lap loss"});
     for (int d = 0; d < 2; d++) expect_delta(mid, now, d, RETRAINS, 0, {label, ", lap loss"});
     expect_breaks(env, 1, label);
     env.final_checks();
@@ -251,6 +271,7 @@ class snz_tb_fec2_tests;
     longint replays0;
     longint start_cycle;
     longint second;
+    longint second_time;
     string  label;
     label = "fec_backlog_replay";
     env.bring_up();
@@ -268,7 +289,8 @@ class snz_tb_fec2_tests;
     start_cycle = snz_tb_cycle;
     while (env.lmon[0].replays == replays0 && snz_tb_cycle - start_cycle < 20000) env.clocks(1);
     snz_tb_log::check(env.lmon[0].replays != replays0, {label, ": no replay of the lost flit"});
-    second = (env.lmon[0].data_new + 4) % 512;
+    second      = (env.lmon[0].data_new + 4) % 512;
+    second_time = snz_tb_cycle;
     env.lmon[0].lose_data(second, 0);
     snz_tb_log::info($sformatf("%s: replay of %0d seen, flit %0d to be lost in the drain", label, LOST, second));
     env.clocks(env.cfg.is_small ? 20000 : 8000);
@@ -280,8 +302,9 @@ class snz_tb_fec2_tests;
              env.lmon[0].fec_bad_data, env.lmon[0].replays);
     snz_tb_log::check(env.lmon[0].fec_bad_data == 2,
                       $sformatf("%s: %0d data flits made bad, expected 2", label, env.lmon[0].fec_bad_data));
-    expect_rise(base, now, 1, SEQ_ERRORS, 2, label);
+    expect_delta(base, now, 1, SEQ_ERRORS, 2, label);
     expect_rise(base, now, 1, DUPLICATES, 1, label);
+    expect_requested(env, second, second_time, {label, ", loss in the drain"});
     expect_rise(base, now, 0, FLITS_REPLAYED, 3, label);
     for (int d = 0; d < 2; d++) expect_delta(base, now, d, RETRAINS, 0, label);
     expect_breaks(env, 0, label);
@@ -302,6 +325,7 @@ class snz_tb_fec2_tests;
     longint replays0;
     longint sent;
     longint bad0;
+    longint lap_time;
     string  label;
     label = "fec_retrain_backlog";
     env.bring_up();
@@ -335,7 +359,8 @@ class snz_tb_fec2_tests;
     for (int d = 0; d < 2; d++) expect_delta(base, mid, d, RETRAINS, 1, label);
 
     // Flit 613, one lap above 101 of the replay
-    bad0 = env.lmon[0].fec_bad_data;
+    bad0     = env.lmon[0].fec_bad_data;
+    lap_time = snz_tb_cycle;
     env.lmon[0].lose_data(LOST + 1, 0);
     wait_data(env, 0, LOST + 1 + 512 + 200, 200000, label);
     env.stop_traffic();
@@ -347,6 +372,7 @@ class snz_tb_fec2_tests;
     expect_delta(mid, now, 1, SEQ_ERRORS, 1, {label, ", lap loss"});
     expect_rise(mid, now, 0, FLITS_REPLAYED, 1, {label, ", lap loss"});
     expect_delta(mid, now, 1, DUPLICATES, 0, {label, ", lap loss"});
+    expect_requested(env, LOST + 1, lap_time, {label, ", lap loss"});
     expect_breaks(env, 1, label);
     env.final_checks();
   endtask
