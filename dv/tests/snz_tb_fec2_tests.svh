@@ -187,10 +187,23 @@ class snz_tb_fec2_tests;
     end
   endfunction
 
-  // A NAK run for number seq on the lanes of die B since clock since, and a
-  // replay of seq after its first send in the present lap
-  static function void expect_requested(snz_tb_env env, int unsigned seq, longint since, string label);
-    bit asked;
+  // The data flit that is the index-th new one of the session (its number is
+  // index mod 512) is sent, then replayed before its number comes round
+  // again, and a NAK run for it is on the lanes of die B since clock since
+  static task expect_replayed(snz_tb_env env, longint index, longint since, longint timeout, string label);
+    longint      start_cycle;
+    int unsigned seq;
+    bit          asked;
+    seq         = index % 512;
+    start_cycle = snz_tb_cycle;
+    while (env.lmon[0].data_new <= index && snz_tb_cycle - start_cycle < timeout) env.clocks(1);
+    while (env.lmon[0].fec_sent_count[seq] < 2 && env.lmon[0].data_new < index + 400
+           && snz_tb_cycle - start_cycle < timeout) begin
+      env.clocks(1);
+    end
+    snz_tb_log::check(env.lmon[0].data_new > index && env.lmon[0].fec_sent_count[seq] >= 2,
+                      $sformatf("%s: flit %0d (number %0d) sent %0d time(s) in its lap, expected a replay", label,
+                                index, seq, env.lmon[0].fec_sent_count[seq]));
     asked = 1'b0;
     foreach (env.lmon[1].nak_run_first[i]) begin
       if (env.lmon[1].nak_run_time[i] >= since
@@ -198,11 +211,8 @@ class snz_tb_fec2_tests;
         asked = 1'b1;
       end
     end
-    snz_tb_log::check(asked, $sformatf("%s: no NAK run for flit %0d after clock %0d", label, seq, since));
-    snz_tb_log::check(env.lmon[0].fec_sent_count[seq] >= 2,
-                      $sformatf("%s: flit %0d sent %0d time(s) in its lap, expected a replay", label, seq,
-                                env.lmon[0].fec_sent_count[seq]));
-  endfunction
+    snz_tb_log::check(asked, $sformatf("%s: no NAK run for number %0d after clock %0d", label, seq, since));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Head replay lost until the no-progress count retrains (finding 19)
@@ -211,12 +221,12 @@ class snz_tb_fec2_tests;
   // replayed by the replay timer alone. Flit 100 is lost at its first send,
   // in the found run and in the first two timer replays, which makes the
   // reset retrain_threshold of 4 with the third expiry. Flit 101 is in the
-  // replay after the retrain, and 613 is lost later.
+  // replay after the retrain, and 613 is lost one lap later. Registers are
+  // read only at the start and the end, because a snapshot lasts longer
+  // than a lap of the small build.
   static task fec_lost_head_replay(snz_tb_env env);
     longint      base [2][COUNTS];
-    longint      mid [2][COUNTS];
     longint      now [2][COUNTS];
-    longint      bad0;
     longint      lap_time;
     int unsigned threshold;
     string       label;
@@ -229,31 +239,24 @@ class snz_tb_fec2_tests;
     one_way(env, 0);
 
     wait_breaks(env, 1, 100000, label);
-    env.model.last_progress = snz_tb_cycle;
-    wait_data(env, 0, LOST + env.cfg.retry_depth + 64, 100000, label);
-    for (int d = 0; d < 2; d++) snapshot(env, d, mid[d]);
-    show(env, {label, " to the retrain"}, base, mid);
-    for (int d = 0; d < 2; d++) expect_delta(base, mid, d, RETRAINS, 1, label);
-    expect_delta(base, mid, 0, REPLAY_TIMEOUTS, threshold - 1, label);
-    snz_tb_log::check(env.lmon[0].fec_bad_data == threshold,
-                      $sformatf("%s: %0d data flits made bad, expected the %0d sends of flit %0d", label,
-                                env.lmon[0].fec_bad_data, threshold, LOST));
-
-    // One lap later
-    bad0     = env.lmon[0].fec_bad_data;
     lap_time = snz_tb_cycle;
     env.lmon[0].lose_data(LOST + 1, 0);
+    snz_tb_log::check(env.lmon[0].fec_bad_data == threshold,
+                      $sformatf("%s: %0d data flits made bad before the retrain, expected the %0d sends of flit %0d",
+                                label, env.lmon[0].fec_bad_data, threshold, LOST));
+    env.model.last_progress = snz_tb_cycle;
+    expect_replayed(env, LOST + 1 + 512, lap_time, 200000, {label, ", lap loss"});
     wait_data(env, 0, LOST + 1 + 512 + 200, 200000, label);
     env.stop_traffic();
     env.drain(300000);
     for (int d = 0; d < 2; d++) snapshot(env, d, now[d]);
-    show(env, {label, " after the lap"}, mid, now);
-    snz_tb_log::check(env.lmon[0].fec_bad_data == bad0 + 1,
-                      $sformatf("%s: flit %0d of the second lap not made bad", label, LOST + 1 + 512));
-    expect_rise(mid, now, 1, SEQ_ERRORS, 1, {label, ", lap loss"});
-    expect_rise(mid, now, 0, FLITS_REPLAYED, 1, {label, ", lap loss"});
-    expect_requested(env, LOST + 1, lap_time, {label, ", lap loss"});
-    for (int d = 0; d < 2; d++) expect_delta(mid, now, d, RETRAINS, 0, {label, ", lap loss"});
+    show(env, label, base, now);
+    for (int d = 0; d < 2; d++) expect_delta(base, now, d, RETRAINS, 1, label);
+    expect_delta(base, now, 0, REPLAY_TIMEOUTS, threshold - 1, label);
+    expect_delta(base, now, 1, SEQ_ERRORS, 2, label);
+    snz_tb_log::check(env.lmon[0].fec_bad_data == threshold + 1,
+                      $sformatf("%s: %0d data flits made bad, expected %0d", label, env.lmon[0].fec_bad_data,
+                                threshold + 1));
     expect_breaks(env, 1, label);
     env.final_checks();
   endtask
@@ -289,10 +292,11 @@ class snz_tb_fec2_tests;
     start_cycle = snz_tb_cycle;
     while (env.lmon[0].replays == replays0 && snz_tb_cycle - start_cycle < 20000) env.clocks(1);
     snz_tb_log::check(env.lmon[0].replays != replays0, {label, ": no replay of the lost flit"});
-    second      = (env.lmon[0].data_new + 4) % 512;
+    second      = env.lmon[0].data_new + 4;
     second_time = snz_tb_cycle;
-    env.lmon[0].lose_data(second, 0);
+    env.lmon[0].lose_data(second % 512, 0);
     snz_tb_log::info($sformatf("%s: replay of %0d seen, flit %0d to be lost in the drain", label, LOST, second));
+    expect_replayed(env, second, second_time, 20000, {label, ", loss in the drain"});
     env.clocks(env.cfg.is_small ? 20000 : 8000);
     env.stop_traffic();
     env.drain(300000);
@@ -304,7 +308,6 @@ class snz_tb_fec2_tests;
                       $sformatf("%s: %0d data flits made bad, expected 2", label, env.lmon[0].fec_bad_data));
     expect_delta(base, now, 1, SEQ_ERRORS, 2, label);
     expect_rise(base, now, 1, DUPLICATES, 1, label);
-    expect_requested(env, second, second_time, {label, ", loss in the drain"});
     expect_rise(base, now, 0, FLITS_REPLAYED, 3, label);
     for (int d = 0; d < 2; d++) expect_delta(base, now, d, RETRAINS, 0, label);
     expect_breaks(env, 0, label);
@@ -319,12 +322,10 @@ class snz_tb_fec2_tests;
   // the retrain is written.
   static task fec_retrain_backlog(snz_tb_env env);
     longint base [2][COUNTS];
-    longint mid [2][COUNTS];
     longint now [2][COUNTS];
     longint held;
     longint replays0;
     longint sent;
-    longint bad0;
     longint lap_time;
     string  label;
     label = "fec_retrain_backlog";
@@ -344,35 +345,31 @@ class snz_tb_fec2_tests;
                       $sformatf("%s: %0d flits sent before the window closed, expected %0d", label, sent,
                                 LOST + env.cfg.retry_depth));
 
+    // The replay after the retrain, then flit 613 one lap above 101 of it
     replays0 = env.lmon[0].replays;
     env.write_reg(0, LINK_CTRL, 32'h0000_0003);
     wait_breaks(env, 1, 100000, label);
+    lap_time = snz_tb_cycle;
+    env.lmon[0].lose_data(LOST + 1, 0);
     env.model.last_progress = snz_tb_cycle;
     wait_data(env, 0, sent + 16, 50000, label);
-    for (int d = 0; d < 2; d++) snapshot(env, d, mid[d]);
-    show(env, {label, " to the replay after the retrain"}, base, mid);
     $display("MEASURE %s: %0d flits replayed after the retrain", label, env.lmon[0].replays - replays0);
     snz_tb_log::check(env.lmon[0].replays - replays0 == sent - LOST,
                       $sformatf("%s: %0d flits replayed after the retrain, expected the %0d unacknowledged", label,
                                 env.lmon[0].replays - replays0, sent - LOST));
-    expect_delta(base, mid, 1, DUPLICATES, held, label);
-    for (int d = 0; d < 2; d++) expect_delta(base, mid, d, RETRAINS, 1, label);
-
-    // Flit 613, one lap above 101 of the replay
-    bad0     = env.lmon[0].fec_bad_data;
-    lap_time = snz_tb_cycle;
-    env.lmon[0].lose_data(LOST + 1, 0);
+    expect_replayed(env, LOST + 1 + 512, lap_time, 200000, {label, ", lap loss"});
     wait_data(env, 0, LOST + 1 + 512 + 200, 200000, label);
     env.stop_traffic();
     env.drain(300000);
     for (int d = 0; d < 2; d++) snapshot(env, d, now[d]);
-    show(env, {label, " after the lap"}, mid, now);
-    snz_tb_log::check(env.lmon[0].fec_bad_data == bad0 + 1,
-                      $sformatf("%s: flit %0d of the second lap not made bad", label, LOST + 1 + 512));
-    expect_delta(mid, now, 1, SEQ_ERRORS, 1, {label, ", lap loss"});
-    expect_rise(mid, now, 0, FLITS_REPLAYED, 1, {label, ", lap loss"});
-    expect_delta(mid, now, 1, DUPLICATES, 0, {label, ", lap loss"});
-    expect_requested(env, LOST + 1, lap_time, {label, ", lap loss"});
+    show(env, label, base, now);
+    snz_tb_log::check(env.lmon[0].fec_bad_data == 3,
+                      $sformatf("%s: %0d data flits made bad, expected 3", label, env.lmon[0].fec_bad_data));
+    expect_delta(base, now, 1, DUPLICATES, held, label);
+    expect_delta(base, now, 1, SEQ_ERRORS, 2, label);
+    expect_delta(base, now, 0, REPLAYS, 3, label);
+    expect_delta(base, now, 0, FLITS_REPLAYED, sent - LOST + 2, label);
+    for (int d = 0; d < 2; d++) expect_delta(base, now, d, RETRAINS, 1, label);
     expect_breaks(env, 1, label);
     env.final_checks();
   endtask
@@ -386,7 +383,6 @@ class snz_tb_fec2_tests;
   // entry would turn into duplicates.
   static task fec_link_down_backlog(snz_tb_env env);
     longint base [2][COUNTS];
-    longint mid [2][COUNTS];
     longint now [2][COUNTS];
     longint session0;
     bit     down;
@@ -413,22 +409,21 @@ class snz_tb_fec2_tests;
     env.clocks(300);
     for (int d = 0; d < 2; d++) env.pif[d].stuck = '0;
     env.wait_relink(300000, up);
-    for (int d = 0; d < 2; d++) snapshot(env, d, mid[d]);
-    show(env, {label, " to the link up"}, base, mid);
-    for (int d = 0; d < 2; d++) expect_rise(base, mid, d, LINK_DOWNS, 1, label);
 
-    // The new session through every number that was held
+    // The new session through every number that was held. Registers are
+    // read at the end only, because a snapshot lasts longer than a lap of
+    // the small build.
     session0 = env.lmon[0].data_new;
     wait_data(env, 0, session0 + LOST + env.cfg.retry_depth + 100, 200000, label);
     env.stop_traffic();
     env.drain(300000);
     for (int d = 0; d < 2; d++) snapshot(env, d, now[d]);
-    show(env, {label, " in the new session"}, mid, now);
+    show(env, label, base, now);
     for (int d = 0; d < 2; d++) begin
-      expect_delta(mid, now, d, DUPLICATES, 0, {label, ", new session"});
-      expect_delta(mid, now, d, SEQ_ERRORS, 0, {label, ", new session"});
-      expect_delta(mid, now, d, LINK_DOWNS, 0, {label, ", new session"});
+      expect_rise(base, now, d, LINK_DOWNS, 1, label);
+      expect_delta(base, now, d, DUPLICATES, 0, label);
     end
+    expect_delta(base, now, 1, SEQ_ERRORS, 1, label);
     env.final_checks();
   endtask
 
