@@ -16,7 +16,7 @@ CC         ?= cc
 RTL_F      := rtl/snz_d2d.f
 TOP        := snz_d2d_top
 BUILDS     := large small
-TOP_BUILDS := large small large_fec small_fec small_mix
+TOP_BUILDS := large small large_fec small_fec small_mix large_mix
 SMALL_large := 0
 SMALL_small := 1
 
@@ -91,7 +91,7 @@ unit-%:
 	@mkdir -p $(BUILD)/results
 	scripts/run_unit.sh $(word 1,$(subst -, ,$*)) $(word 2,$(subst -, ,$*)) $(BUILD)
 
-# The FEC builds set FEC on both dies, the mix build on die A only
+# The FEC builds set FEC on both dies, the mix builds on die A only
 test-top: $(foreach b,$(TOP_BUILDS),top-$(b))
 
 top-%:

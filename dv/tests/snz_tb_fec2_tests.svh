@@ -975,9 +975,14 @@ class snz_tb_fec2_tests;
     env.model.measure = 1'b1;
     snz_tb_tests::one_packet_each(env, 64, 4);
     snz_tb_tests::one_packet_each(env, 16, 2);
+
+    // Groups of several CXS flits, reported only
+    snz_tb_tests::one_packet_each(env, 256, 2);
     env.model.measure = 1'b0;
     $display("MEASURE fec_f4 %s", env.model.lat_in_single.show());
     $display("MEASURE fec_f4 %s", env.model.lat_out_single.show());
+    $display("MEASURE fec_f4 %s", env.model.lat_in_multi.show());
+    $display("MEASURE fec_f4 %s", env.model.lat_out_multi.show());
     snz_tb_log::check(env.model.lat_in_single.count != 0 && env.model.lat_out_single.count != 0,
                       "fec_f4: no latency samples");
     $display("TARGET F4_ingress_to_lane_large %0d %0d %s", env.model.lat_in_single.high, 12,
