@@ -10,9 +10,25 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-No test of ``make test`` fails, and ``dv/tests/known_failures.txt`` lists
-none. A test that fails is listed there and here, one row for each failing
-seed, with its reason.
+The tests below fail and are listed in ``dv/tests/known_failures.txt``. A
+test that fails is listed there and here, one row for each failing seed, with
+its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - unit-link_fec-small, seeds 1 to 5
+     - In the small build the FEC transmit link layer replays a number whose
+       acknowledge reached ``i_far`` three clocks before the tick of the flit
+       cycle, which section 13.6.4 requires to be skipped because the read is
+       issued in the clock before the flit cycle. The receiver drops the copy
+       as a duplicate, so no data is lost, but the flit cycle is wasted and
+       counted in FLITS_REPLAYED. Tests S8, S4 with a full replay queue, the
+       lost head replay, S9 and the retrains under losses show it in every
+       seed. The large build does not.
 
 10.2 Targets and sign-off
 =========================
@@ -94,8 +110,9 @@ The missing features and tests are listed below.
        payload slots, so it is found only once traffic runs (test
        health_idle_stuck_zero).
    * - Link manager unit testbench
-     - The link manager has no unit testbench in the repository. Its behaviour
-       is covered by the top-level tests only.
+     - The link manager testbench checks FEC mode only (section 12.5.3). The
+       behaviour of the link manager in CRC mode is covered by the top-level
+       tests only.
    * - Link unit testbench, bad-flit inputs
      - The link unit testbench leaves the bad-flit inputs of link_rx
        unconnected, so the bad-flit run is checked at the top level only.
@@ -175,6 +192,28 @@ The known weaknesses are listed below.
        would not be found by comparing them. The only outside values are
        those of the example of section 13.4.5, which the self-test checks.
        No published vectors exist for this code.
+   * - FEC receive link layer, flit cycle of the small build
+     - snz_link_rx_fec has no tick input. Its flit cycle follows the arriving
+       flits and is continued by a four-clock count while none arrive, and the
+       small build is told apart by its window of 64. When the arrivals change
+       phase, as after a retrain, two deliveries can fall within four clocks
+       once.
+   * - FEC receive link layer, delivery at a link down
+     - The delivery output is registered, as in snz_link_rx, so a flit
+       delivered in the last clock with the link up is shown in the first
+       clock with it down. The unpacker takes no flit while the link is down.
+   * - FEC receive link layer, good flits during a retrain
+     - A good flit that arrives during a retrain is counted by the rules of
+       section 13.5 (for example in CORRECTED_FLITS), while a bad flit after
+       the first clock of the retrain is not, as the first-good-flit rule of
+       snz_link_rx gives. Section 13.7 leaves both out of the lane correction
+       scores.
+   * - Register-file macros
+     - snz_ram_2p drives ``wen_in``, ``ren_in`` and ``wmask_in`` of the
+       register-file macros active high and takes the read data to hold while
+       ``ren_in`` is low. The macros' Liberty files state neither, and the
+       platform's Verilog of these macros has the ports of a one-port RAM.
+       The models in ``syn/models`` follow the same reading.
    * - Unit testbenches
      - The unit testbenches were written together with their units, and their
        expected values come from models written from the unit design. Only the
@@ -257,3 +296,25 @@ The known weaknesses are listed below.
    * - review_quantum_shares, quanta far apart
      - At quanta far apart only port 0 is checked, and only against a lower
        bound of 0.9 times its quantum share.
+   * - FEC transmit link layer, flits at a retrain
+     - snz_link_tx_fec lets a flit that has entered its CRC stages leave them
+       when a retrain starts, where snz_link_tx drops it, because the encoder
+       needs every flit exactly three clocks after its covered bits (section
+       13.9.1). Such a flit leaves up to three clocks into the retrain and the
+       encoder adds one clock, which the lane drain of the retrain request step
+       covers. This was found by reading the encoder and has not been run at
+       the top level.
+   * - FEC transmit link layer, skipped numbers
+     - Numbers of a queued run are skipped against the registered far
+       acknowledge, so an acknowledge that arrives in the clock of the read is
+       seen one clock late and its flit can still be replayed once. The
+       receiver drops it as a duplicate.
+   * - FEC transmit link layer, freed runs
+     - The run behind the head is checked beside it, so a wholly acknowledged
+       head run leaves without a flit cycle. When two runs in a row are freed,
+       or the last queued run is freed, one flit cycle carries an idle flit.
+   * - FEC transmit link layer, timer expiry stopped by an acknowledge
+     - The timer replay row is read on the registered expiry compare. When an
+       acknowledge that advances arrives in that clock, it clears the timer and
+       no expiry is counted, but the read has already taken the retry buffer
+       port, so that clock takes no new data flit and the row is discarded.

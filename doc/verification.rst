@@ -60,16 +60,18 @@ Scoreboard             Matches every egress packet with the prediction of its st
 Lane monitor           One per direction, on the transmitting adapter. Rebuilds every flit
                        from the striping and lane map of section 3 and checks it, and
                        checks the PRBS-31 training pattern of section 3.6 on every
-                       physical lane.
+                       physical lane. In FEC builds it checks the flit format of section
+                       13.3 and places the faults of section 12.1.1.
 Link watch             Takes a link down of a die from CXSDEACTHINT rising on every
                        ingress port of that die after it has sent flits. It starts a new
                        session in both lane monitors and opens a loss event in the tests
                        that cause a link down. In every other test a link down fails.
-Behavioral PHY         Per-lane delay in bits, bit errors at a set rate, stuck lanes, a
-                       sideband with its own delay, and ``i_phy_ready``. The lane monitor can
-                       have chosen flits corrupted on their way: a data flit by sequence
-                       number and transmission, every n-th idle flit, or every flit for a
-                       time.
+Behavioral PHY         Per-lane delay in bits, bit errors at a set rate per clock or per
+                       bit, stuck lanes, a sideband with its own delay, and
+                       ``i_phy_ready``. The lane monitor can have chosen flits corrupted on
+                       their way: a data flit by sequence number and transmission, every
+                       n-th idle flit, or every flit for a time. Each request inverts the
+                       bits of a mask in one lane word.
 APB agent              One per die on ``i_pclk``.
 Watchdog               Fails a test that delivers no packet for 30,000 clocks while packets
                        are outstanding, and any test that runs past its clock limit.
@@ -81,6 +83,84 @@ lane delay is a base delay plus a skew of 0 to 8 clocks plus an offset of 0 to
 31 bits. The base delay is 51 clocks each way in the large build and 47 in the
 small build, and ``+PHY_DELAY=n`` overrides it. These values set the
 acknowledgment round trip to 128 clocks, as section 12.4 explains.
+
+12.1.1 FEC builds
+-----------------
+
+The parameters ``FEC`` and ``FEC_FAR`` of ``tb_top`` set the ``FEC``
+parameter of die A and of die B, and ``FEC_FAR`` defaults to ``FEC``. The
+released builds leave the adapter's parameter at its default, so they
+instantiate it exactly as before. The builds of ``scripts/run_top.sh`` are
+given below.
+
+=============  =========  ===========  ===========
+Build          ``SMALL``  FEC, die A   FEC, die B
+=============  =========  ===========  ===========
+``large``      0          0            0
+``small``      1          0            0
+``large_fec``  0          1            1
+``small_fec``  1          1            1
+``large_mix``  0          1            0
+``small_mix``  1          1            0
+=============  =========  ===========  ===========
+
+In the FEC builds the testbench configuration holds a retry depth of 256
+flits (large) or 64 flits (small), 13 payload slots and sequence numbers
+modulo 512. ``env.phy_ber(rate)`` adds random single-bit errors at a rate per
+bit on every lane of the build in both directions. The PHY draws the gap to
+the next error bit from a geometric distribution with its own generator and
+counts the errors in ``errors_injected``, and a rate of 0 stops them.
+
+The lane monitor of a FEC transmitter places faults on chosen flits on their
+way through the PHY. Each request waits for the next flit of its kind:
+``FLIT_ANY``, ``FLIT_DATA`` (a new data flit), ``FLIT_REPLAY``, ``FLIT_IDLE``
+or ``FLIT_NAK`` (NAK valid set). The requests are listed below.
+
+======================================  ==========================================================
+Request                                 Fault
+======================================  ==========================================================
+``lose_data(seq, send)``                Data flit ``seq`` (9 bits) made bad at its transmission
+                                        ``send``, 0 for the first
+``lose_next(kind, count)``              The next ``count`` flits of the kind made bad
+``lose_rate(ppm, data_only)``           Each flit, or each data flit, made bad with the given
+                                        probability in parts per million
+``symbol_error(cw, symbol, value,       ``value`` added to one symbol of codeword ``cw``, which
+kind)``                                 the far decoder must correct
+``two_symbols(cw, a, b, kind)``         Random nonzero errors in symbols ``a`` and ``b`` of
+                                        codeword ``cw``
+``lane_flit(lane, kind)``               Every bit of a logical lane inverted, in every beat
+======================================  ==========================================================
+
+A bad flit carries two symbol errors in one codeword. The monitor checks
+every fault with the testbench's Reed-Solomon decoder before it places it,
+and a flit that a loss request names must come out uncorrectable or fail the
+CRC after correction. Every loss request that matches a flit is taken by it,
+and a flit that stays good takes the oldest matching symbol request only. A
+request with a position outside the flit, or one still waiting when the test
+ends, fails the test. The monitor does not know of the random errors of
+``phy_ber``, so one that falls into a flit with a placed symbol error can
+make that flit bad.
+
+The monitor counts what it placed, as predicted by the testbench's decoder.
+The counts are listed below.
+
+==============================  ================================================================
+Count                           Flits or symbols
+==============================  ================================================================
+``fec_bad_data``,               Data and idle flits made bad, and of them new data flits,
+``fec_bad_idle``,               replays and flits with a NAK run
+``fec_bad_new``,
+``fec_bad_replay``,
+``fec_bad_nak``
+``fec_bad_uncorrectable``       Bad flits with an uncorrectable codeword
+``fec_bad_after_correction``    Bad flits whose CRC fails after correction
+``fec_corrected_flits``         Flits with a placed correction that stay good
+``fec_corrected_inj``           Corrected symbols in those flits
+``fec_corrected_lane[l]``       Corrected symbols on logical lane ``l`` in every corrupted flit,
+                                including a two-symbol error that the decoder corrects wrongly
+``data_new``, ``replays``       New data flits and replay flits on the lanes
+``nak_runs``                    NAK runs seen, with their first number, count and clock
+==============================  ================================================================
 
 12.2 Checks
 ===========
@@ -119,6 +199,17 @@ Lane monitor               CRC of every flit against zlib ``crc32`` through DPI-
                            than the data lanes. A small-build flit whose last beat is
                            all zero was cut by a mode change and must belong to a link
                            down within 200 clocks.
+Lane monitor, FEC builds   The CRC with bytes 232 to 239 taken as zero and the parity bytes,
+                           both from the testbench's code of section 12.5.1. Header reserved
+                           bits, slot count at most 13, zero unused slots and slot map entry
+                           13, the header NAK bit 0, extension reserved bits zero, NAK first
+                           and count zero without NAK valid and a count of 1 to RETRY_DEPTH
+                           with it. New data flits numbered in order modulo 512 and never
+                           beyond the retry window, and acknowledges as in CRC mode modulo
+                           512. Every replay is a flit sent within RETRY_DEPTH numbers, equal
+                           to its first send, and not acknowledged in a flit that reached the
+                           far adapter more than 96 clocks earlier. Freed counts, pools and
+                           packets as in CRC mode.
 Upstream driver            Parity of CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT. No grant
                            without CXSACTIVEACK, at most 15 credits, CXSACTIVEACK not falling
                            in RUN or with credits out.
@@ -751,10 +842,24 @@ fault (a misplaced start pointer, a broken PRBS word, a PRBS run of 100
 clocks, a corrupted flit, acknowledges and freed counts held back) and checks
 that it is flagged.
 
+The FEC part runs the transmitter in FEC mode through two behavioral PHYs,
+with a decoder of the testbench on each far side. It sends more than 512
+data flits each way with replays and a NAK run, places 24 symbol errors,
+two-symbol errors, losses by number and kind, lane flits and a flit error
+rate, and checks that the far decoder finds each correction at the symbol
+requested and the same bad flits and corrected lanes that the monitor
+counted. It checks the random bit error count against its expected value
+within five standard deviations. It then spoils one field at a time (a
+parity byte, the CRC, a reserved extension bit, the NAK fields, the header
+NAK bit, slot map entry 13, a replay's content, a replay of a flit
+acknowledged long before, the retry window and a skipped number) and checks
+that the monitor flags it.
+
 ``make test`` builds and runs the self-test in both builds as the unit
 ``selftest`` of ``scripts/run_unit.sh``, from the file list
 ``dv/unit/selftest/files.f`` with seed 1, and it is counted with the unit
-results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
+results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs``, ``lanes`` or ``fec_lanes``
+runs one part.
 
 .. code-block:: sh
 
@@ -766,8 +871,7 @@ results. ``+TEST=crc``, ``fec``, ``loop``, ``prbs`` or ``lanes`` runs one part.
 
 ``dv/tb/snz_tb_fec.c`` implements the Reed-Solomon code of FEC mode
 (section 13.4) from its definition, for the lane monitor of that mode and
-for the FEC unit testbench of section 12.5.2. The adapter is not built with
-FEC mode yet, so no top-level test calls it.
+for the FEC unit testbench of section 12.5.2.
 
 The C code builds log and antilog tables from the polynomial at its first
 call. Its DPI-C functions are imported in ``snz_tb_pkg`` and are listed below.
@@ -908,6 +1012,176 @@ was the lane of the example of section 13.4.5 and the others were on
 ``o_lane``, among them the 48,960 single errors at symbols 16 to 63. The other expected the encoder output to equal its input, parity
 included, and failed 10,297 checks, one for each encoder flit. Both ended
 with the failure count and a nonzero exit status.
+
+12.5.3 Link manager testbench
+-----------------------------
+
+``tb_link_mgr`` (``dv/unit/link_mgr``) checks FEC mode of the link manager.
+It is the unit ``link_mgr`` of ``scripts/run_unit.sh`` and runs in both
+builds with seed 1. Four link managers with the parameters of the build are
+connected in pairs by their sideband. Sides 0 and 1 are FEC builds, side 2
+is a FEC build and side 3 a ``FEC = 0`` build. The lane unit is replaced by
+a receiver that reports alignment as soon as its mode is ALIGN, and no lane
+fails the PRBS check. Registers are read and written through the APB port
+of each side.
+
+Only side 0 gets FEC events. The testbench drives them on random clocks and
+counts them in its own model, which also keeps the lane scores of section
+13.7 per counted flit. A report of the model is a lane correction run, and
+the link must then enter RETRAIN within 20 clocks and return to ACTIVE. The
+link manager takes a report into its state machine two clocks after its
+flit is scored, so the two flit cycles after a reporting flit are still
+scored by the model and their runs counted without a retrain (section
+5.9). After a retrain the testbench waits until the sideband of the link is
+quiet, because a local retrain request waits until the far side has been
+seen in ACTIVE. At the checkpoints of the table the score of every lane is
+compared with the model through a hierarchical reference.
+
+The tests are listed below.
+
+=======================  =====================================================================
+Test                     Stimulus and checks
+=======================  =====================================================================
+Reset values             BUILD of every side, the new registers at reset, IRQ_ENABLE bits 7
+                         and 28, and PSLVERR at the new addresses of the ``FEC = 0`` side
+                         and next to them on side 0
+Threshold register       Byte writes of LANE_CORRECTION_THRESHOLD
+Mode mismatch            Sides 0 and 1 reach ACTIVE. Side 2 counts MODE_MISMATCHES equal to
+                         LINK_DOWNS and raises interrupt bit 7, side 3 counts no link down,
+                         and neither leaves the handshake. Flag bit 3 of every sideband
+                         message, read from the sideband bytes
+Scores                   Scattered corrections with no run, one lane in about one counted
+                         flit in 9, a lane in every flit and in 60% of the flits, two lanes
+                         reaching 256 in one flit, thresholds 1 to 12, flits during a
+                         register retrain, threshold 0 with a score saturated at 65535,
+                         then threshold 65535
+Runs counted             LANE_CORRECTION_RUNS and RETRAINS against the model, BAD_FLIT_RUNS
+                         0, interrupt bit 28 set and cleared
+Counters                 The FEC counters, REPLAYS and CORRECTED_SYMBOLS of all 64 lanes
+                         against the model, NAKS_SENT and NAKS_RECEIVED 0, and clears
+=======================  =====================================================================
+
+With seed 1 the large build made 616 checks, with 122 lane correction
+runs and 58 retrains in the model, and the small build 637 checks, with 135
+runs and 65 retrains, and none failed (``make unit-link_mgr-large`` and
+``make unit-link_mgr-small``).
+
+Five scratch copies of the link manager, each with one fault, were run once
+in the large build. Built as above, every copy failed. Four stopped at an
+assertion of the link manager, and the copy that capped the REPLAYS
+increment at 1 failed the REPLAYS check of the testbench. Built again with
+``SYNTHESIS`` defined, so without the assertions, the copies gave the
+results below.
+
+==========================================================  ===============
+Fault                                                       Failed checks
+==========================================================  ===============
+A falling score compared with ``>=`` instead of ``>``        2
+Reported lanes not cleared at the end of a run              24
+At most one corrected symbol counted per lane and flit      8
+The HELLO latched on a mode mismatch                        None
+==========================================================  ===============
+
+The first fault failed only once the threshold boundary test was added,
+which was written for it. The last is seen only by the assertion
+``snz_fsm_mode_mismatch_no_tag``, because the link goes down in either
+case and the latched tag is cleared before the next handshake.
+
+The testbench does not cover a counter clear in the same clock as an
+increment, the counter maxima, or the link manager in CRC mode.
+
+12.5.4 FEC link layer unit testbench
+------------------------------------
+
+``tb_link_fec`` (``dv/unit/link_fec``) connects two FEC link layer pairs back
+to back. On each side ``snz_link_tx_fec`` feeds ``snz_fec_enc``, a channel of
+55 clocks, ``snz_fec_dec`` and the ``snz_link_rx_fec`` of the other side. Each
+receiver's acknowledge, NAK send queue and far fields go to its own side's
+transmitter as the top level wires them. The testbench drives the link
+state, the timeouts and the bad-flit threshold, and plays the link manager's
+retrain rules (a no-progress count of 4 and the bad-flit run). A retrain
+starts on one side, reaches the other side 30 clocks later, stops the asker's
+flits 32 clocks after that, and loses every flit in the channel 16 clocks
+later. Ticks come every clock in the large build, and every fourth clock in
+the small build with the two sides two clocks apart. It is the unit
+``link_fec`` of ``scripts/run_unit.sh`` and runs five seeds in each build.
+
+Expected values come from the specification and from the testbench's own
+code. The channel makes a flit bad with two symbol errors in one codeword,
+places single symbol errors and inverts a lane, and every received flit is
+judged by the reference code of section 12.5.1. A mirror of the receiver
+keeps the timing-free state of section 13.6.2 (numbers received, ``h``, runs
+found, duplicates) and the counting of section 13.5. The checks are listed
+below.
+
+==========================  =================================================================
+Check                       Condition
+==========================  =================================================================
+Scoreboard                  Every payload taken by a transmitter is delivered by the far
+                            receiver exactly once and in order, while the link stays up
+Lanes                       Parity and CRC of every flit, reserved bits, header NAK bit and
+                            map entry 13 zero, slot count at most 13, NAK fields zero
+                            without NAK valid and count 1 to RETRY_DEPTH with it
+Numbers                     New data flits in order modulo 512 and inside the window, idle
+                            flits carrying the next number, replays a copy of the first
+                            send of a number not acknowledged before its read
+Replays                     Each replay requested by a received run, a timer expiry or the
+                            replay after a retrain
+NAK runs                    Each run on the lanes is the run taken with ``o_nak_take``. Each
+                            run the mirror finds is sent once, in order, and every other
+                            run starts at ``e``, covers no number held for 30 clocks and
+                            ends by ``h``. No run waits while flits are sent, and none is
+                            queued during a retrain
+Acknowledge and header      ``o_local_ack`` 511 after link-up and one step per delivery, the
+                            acknowledge and freed counts on the lanes recent local values
+Far fields                  ``o_far`` of every good flit, in order, within the receive
+                            latency
+Counted flits               Outcome and lanes of every corrected or bad flit in order, none
+                            counted before the first good flit, ``o_synced``
+Timing                      A flit 4 clocks after every tick and its covered bits 3 clocks
+                            ahead, delivery 5 clocks after ``i_flit_valid`` on an idle link,
+                            at most one delivery per flit cycle, the replay timer and NAK
+                            timer values
+Counters                    Event totals against the lanes and the mirror: duplicates, runs
+                            found, bad, uncorrectable and bad-after-correction flits,
+                            corrected flits and symbols per lane, SELECTIVE_NAKS_SENT and
+                            _RECEIVED, FLITS_REPLAYED, data flits, bad-flit runs, REPLAYS
+                            between its bounds
+==========================  =================================================================
+
+The tests are the directed cases S1 to S9 of section 8.7.6 and the case of
+section 8.7.5, a whole window lost (a run of RETRY_DEPTH), losses at the
+window edge across the wrap, lost NAK runs, replays and idle flits, bad flits
+before the first good flit, three losses per round trip, the head replay
+lost until a retrain, a link down with held flits, a symbol sweep over every
+codeword and symbol, one inverted lane, a bad-flit run, a good flit with slot
+count 14, and random traffic with gaps, saturation, symbol errors and bad
+flits at 1e-3, 1e-2 and 5e-2 per flit, and with retrains. ``+TEST=`` runs
+the tests whose task name contains the text given, and ``+DEBUG`` lists every
+data and replay flit on the lanes.
+
+.. code-block:: sh
+
+   make unit-link_fec-large unit-link_fec-small JOBS=2
+   build/unit_link_fec_small/obj/tb_link_fec +SEED=1 +TEST=test_s8
+
+The large build passed all five seeds, each with 1,026 checks and about 5.6
+million monitor comparisons. The small build failed all five seeds on the
+known issue of section 10.1 alone, with 1,021 checks passed and 26 to 31
+failed, about 3.1 million monitor comparisons held, and no failure of another
+kind.
+
+The checks were themselves checked against a behavioural stand-in of the two
+link layers, ``dv/unit/link_fec/standin``, which is not part of the product.
+``dv/unit/link_fec/standin/run_planted.sh large build`` runs the testbench
+against the stand-in and then against each of its planted faults, which
+``+PLANT=`` selects. The clean stand-in passes, and each fault must fail a
+check. The faults are a window one too wide, no skip of acknowledged numbers,
+go-back-N replay of a run, no replay after a retrain, idle flits one number
+ahead, the acknowledge taken from ``h``, runs queued during a retrain,
+counting before the first good flit, a wrong lane, found runs starting at
+``e``, the arriving copy delivered at a held ``e``, a timer run that takes
+the first held number, and duplicates not counted.
 
 12.6 Continuous integration
 ===========================
