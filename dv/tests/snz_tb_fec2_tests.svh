@@ -385,10 +385,14 @@ class snz_tb_fec2_tests;
     longint base [2][COUNTS];
     longint now [2][COUNTS];
     longint session0;
+    longint dropped [2][4];
+    longint closed [2][4];
+    longint zero [4];
     bit     down;
     bit     up;
     string  label;
     label = "fec_link_down_backlog";
+    for (int p = 0; p < 4; p++) zero[p] = 0;
     env.link_down_ok = 1'b1;
     env.bring_up();
     env.write_reg(0, REPLAY_TIMEOUT, LONG_TIMEOUT);
@@ -424,6 +428,8 @@ class snz_tb_fec2_tests;
       expect_delta(base, now, d, DUPLICATES, 0, label);
     end
     expect_delta(base, now, 1, SEQ_ERRORS, 1, label);
+    for (int d = 0; d < 2; d++) env.read_port_counters(d, dropped[d], closed[d]);
+    for (int d = 0; d < 2; d++) snz_tb_tests::check_loss_counters(env, d, dropped[d], closed[d], zero, label);
     env.final_checks();
   endtask
 
