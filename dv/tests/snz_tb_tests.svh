@@ -1785,6 +1785,7 @@ class snz_tb_tests;
         if (!found) snz_tb_review_tests::run(env, name, found);
         if (!found) snz_tb_cov_tests::run(env, name, found);
         if (!found) snz_tb_fec_tests::run(env, name, found);
+        if (!found) snz_tb_fec2_tests::run(env, name, found);
         if (!found) snz_tb_fec_infra_tests::run(env, name, found);
         if (!found) snz_tb_log::fail({"unknown test ", name});
       end
