@@ -20,6 +20,7 @@ module snz_link_rx_fec_window_fv
   input logic                 i_data,
   input logic [FEC_SEQ_W-1:0] i_seq,
   input logic                 i_nak_take,
+  input logic                 i_lost,
   input logic [FEC_SEQ_W-1:0] i_oldest
 );
 
@@ -30,6 +31,9 @@ module snz_link_rx_fec_window_fv
   // ---------------------------------------------------------------------------
   // Receive window under test
   // ---------------------------------------------------------------------------
+  logic     deliver_held;
+  logic     duplicate;
+  logic     write;
   logic     nak_valid;
 
   snz_link_rx_fec_window #(
@@ -47,10 +51,10 @@ module snz_link_rx_fec_window_fv
     .i_data         (i_data),
     .i_seq          (i_seq),
     .o_deliver      (),
-    .o_deliver_held (),
-    .o_duplicate    (),
+    .o_deliver_held (deliver_held),
+    .o_duplicate    (duplicate),
     .o_run_found    (),
-    .o_write        (),
+    .o_write        (write),
     .o_write_addr   (),
     .o_read         (),
     .o_read_addr    (),
@@ -66,22 +70,25 @@ module snz_link_rx_fec_window_fv
   // an in-order link allows, with its next number n and its oldest
   // unacknowledged number u. The acknowledge moves u on to at most e, the
   // receiver's expected number, which is read from the window because e is
-  // what the acknowledge of every flit sent back carries. Flits are lost by
-  // not being offered.
+  // what the acknowledge of every flit sent back carries. A new data flit
+  // lost on the link still moves n on (i_lost), and other lost flits are
+  // simply not offered.
   seq_t     expected;
   seq_t     next_r;
   seq_t     next_nxt;
   seq_t     oldest_r;
   seq_t     oldest_nxt;
+  logic     room;
   logic     send_new;
   logic     send_replay;
 
   assign expected    = u_window.expected_r;
+  assign room        = seq_t'(next_r - oldest_r) < WINDOW;
   assign send_new    = i_valid && i_data && (i_seq == next_r);
   assign send_replay = i_valid && i_data && (seq_t'(i_seq - oldest_r) < seq_t'(next_r - oldest_r));
 
   always_comb begin
-    next_nxt   = next_r + seq_t'(send_new);
+    next_nxt   = next_r + seq_t'(send_new || i_lost);
     oldest_nxt = i_oldest;
     if (!i_link_up) begin
       next_nxt   = '0;
@@ -104,7 +111,8 @@ module snz_link_rx_fec_window_fv
   // ---------------------------------------------------------------------------
   // Reset in the first clock. Good flits arrive only while the link is up and
   // in a flit cycle. A data flit is new, with n and room in the window, or a
-  // replay of a number from u to n - 1. An idle flit carries n. Retrains,
+  // replay of a number from u to n - 1. An idle flit carries n. A lost new
+  // flit needs the same room and takes the flit cycle. Retrains,
   // link loss, the NAK timeout and the flit cycles are otherwise free, and a
   // NAK run is taken only when one is offered.
   logic init_r = 1'b1;
@@ -121,7 +129,10 @@ module snz_link_rx_fec_window_fv
       assume (i_link_up && i_slot);
     end
     if (i_valid && i_data) begin
-      assume ((send_new && (seq_t'(next_r - oldest_r) < WINDOW)) || send_replay);
+      assume ((send_new && room) || send_replay);
+    end
+    if (i_lost) begin
+      assume (!i_valid && room);
     end
     if (i_valid && !i_data) begin
       assume (i_seq == next_r);
@@ -140,6 +151,41 @@ module snz_link_rx_fec_window_fv
       assert (seq_t'(next_r - oldest_r) <= WINDOW);
       assert (seq_t'(expected - oldest_r) <= seq_t'(next_r - oldest_r));
       assert (u_window.span_r <= seq_t'(next_r - expected));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reach
+  // ---------------------------------------------------------------------------
+  // Run in cover mode by the reach proof, so that the assertions above are
+  // known to be met by gaps, held flits and a full window, not only by
+  // in-order traffic. Prove mode ignores them.
+  seq_t     held_delivered_r;
+  seq_t     held_delivered_nxt;
+
+  always_comb begin
+    held_delivered_nxt = held_delivered_r + seq_t'(deliver_held);
+    if (!i_link_up) begin
+      held_delivered_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_delivered_r <= '0;
+    end else begin
+      held_delivered_r <= held_delivered_nxt;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && i_link_up) begin
+      cover (write && deliver_held);
+      cover (duplicate && deliver_held && (i_seq == expected));
+      cover (held_delivered_r == seq_t'(3));
+      cover (write && (seq_t'(i_seq - expected) == seq_t'(WINDOW - 1'b1)));
+      cover (duplicate && (seq_t'(expected - i_seq) == WINDOW));
+      cover ((seq_t'(next_r - oldest_r) == WINDOW) && (seq_t'(expected - oldest_r) == seq_t'(5)));
     end
   end
 
