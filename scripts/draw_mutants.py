@@ -3,7 +3,12 @@
 # draw_mutants.py
 # Draw mutant lines with shuf and pick their faults
 # =============================================================================
-"""Append rows to dv/mutants/mutants.tsv. Lines are drawn with shuf, once."""
+"""Append rows to dv/mutants/mutants.tsv. Lines are drawn with shuf, once.
+
+A draw covers every file of rtl/UNIT, or the files that --files names, and
+--lines limits a file to ranges of lines, for example the lines that a change
+added.
+"""
 
 import argparse
 import pathlib
@@ -53,9 +58,43 @@ def first_outside_brackets(pattern, code):
     return None
 
 
-def candidates(unit):
+def parse_lines(specs):
+    """FILE:FIRST-LAST[,FIRST-LAST...] into a set of line numbers per file."""
+    ranges = {}
+    for spec in specs:
+        name, _, text = spec.rpartition(":")
+        if not name or not text:
+            sys.exit(f"--lines {spec}: expected FILE:FIRST-LAST[,FIRST-LAST]")
+        numbers = ranges.setdefault(str(pathlib.Path(name)), set())
+        for part in text.split(","):
+            first, _, last = part.partition("-")
+            if not first.isdigit() or (last and not last.isdigit()):
+                sys.exit(f"--lines {spec}: bad range {part}")
+            numbers.update(range(int(first), int(last or first) + 1))
+    return ranges
+
+
+def source_files(unit, globs):
+    """Every file of the unit folder, or the files that the globs name."""
+    if not globs:
+        return sorted(pathlib.Path("rtl", unit).glob("*.sv"))
+    paths = set()
+    for pattern in globs:
+        found = [path for path in pathlib.Path(".").glob(pattern) if path.is_file()]
+        if not found:
+            sys.exit(f"--files {pattern}: no file matches")
+        paths.update(found)
+    return sorted(paths)
+
+
+def candidates(unit, globs=None, ranges=None):
     rows = []
-    for path in sorted(pathlib.Path("rtl", unit).glob("*.sv")):
+    paths = source_files(unit, globs)
+    ranges = ranges or {}
+    missing = set(ranges) - {str(path) for path in paths}
+    if missing:
+        sys.exit(f"--lines names files outside the draw: {' '.join(sorted(missing))}")
+    for path in paths:
         checker_depth = 0
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
@@ -65,6 +104,8 @@ def candidates(unit):
             elif code.strip().startswith("`endif") and checker_depth:
                 checker_depth -= 1
             if checker_depth or not code.strip() or SKIP.search(code):
+                continue
+            if str(path) in ranges and number not in ranges[str(path)]:
                 continue
             if "<=" in code and not re.search(r"\bif\b|\?", code):
                 rhs = code.split("<=", 1)[1]
@@ -94,6 +135,11 @@ def main():
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--data", type=int, required=True)
     parser.add_argument("--test", required=True)
+    # A draw over part of a unit: files by glob, and lines by range
+    parser.add_argument("--files", nargs="+", metavar="GLOB",
+                        help="draw over these files instead of every file of rtl/UNIT")
+    parser.add_argument("--lines", action="append", default=[], metavar="FILE:FIRST-LAST,...",
+                        help="draw over these lines of FILE only (repeatable)")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -103,7 +149,7 @@ def main():
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
 
-    pool = [row for row in candidates(args.unit) if (row[0], str(row[1])) not in taken]
+    pool = [row for row in candidates(args.unit, args.files, parse_lines(args.lines)) if (row[0], str(row[1])) not in taken]
     out = []
     for kind, count in (("control", args.control), ("data", args.data)):
         keys = [f"{index}" for index, row in enumerate(pool) if row[2] == kind]

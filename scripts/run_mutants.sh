@@ -16,6 +16,22 @@ run_one() {
     [[ $id == "$want" ]] && break
   done <"$table"
 
+  # The product must pass the named test in the reference build, because a
+  # failure of the mutant would otherwise show nothing
+  local kind first second product
+  read -r kind first second <<<"$test"
+  if [[ $kind == unit ]]; then
+    product=$(grep -E "^(PASS|FAIL) unit $first $second seed=" \
+      "$reference/results/unit_${first}_${second}.txt" 2>/dev/null)
+  else
+    product=$(grep -E "^(PASS|FAIL) top $first $second seed=" \
+      "$reference/results/top_${first}.txt" 2>/dev/null)
+  fi
+  if [[ -z $product ]] || grep -q '^FAIL' <<<"$product"; then
+    echo "$id BROKEN the product does not pass $test in $reference/results"
+    return
+  fi
+
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -36,8 +52,7 @@ PY
     return
   fi
 
-  local kind first second res
-  read -r kind first second <<<"$test"
+  local res
   if [[ $kind == unit ]]; then
     # Start from the product's own unit build, so only the files that the
     # change touches are compiled again
@@ -54,7 +69,7 @@ PY
 
   if [[ ! -s $res ]] || grep -q ' build$' "$res"; then
     echo "$id BROKEN does not build or did not run"
-  elif grep -q '^FAIL' "$res" && ! grep -q 'rc=124' "$res"; then
+  elif grep '^FAIL' "$res" | grep -vq 'rc=124'; then
     echo "$id killed by $test"
     rm -rf "$copy"
   else
@@ -63,7 +78,7 @@ PY
 }
 
 if [[ ${1:-} == --one ]]; then
-  reference=$4
+  reference=$(realpath "$4")
   run_one "$2" "$3"
   exit 0
 fi
