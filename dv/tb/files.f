@@ -14,4 +14,5 @@ dv/formal/sva/snz_cxs_egress_sva.sv
 dv/formal/sva/snz_packer_sva.sv
 dv/formal/sva/snz_link_tx_sva.sv
 dv/formal/sva/snz_link_rx_sva.sv
+dv/formal/sva/snz_link_rx_fec_window_sva.sv
 dv/formal/sva/snz_unpacker_stream_sva.sv

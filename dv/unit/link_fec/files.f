@@ -14,6 +14,7 @@ rtl/link_rx/snz_link_rx_fec_pkg.sv
 rtl/link_rx/snz_link_rx_fec_search.sv
 rtl/link_rx/snz_link_rx_fec_window.sv
 rtl/link_rx/snz_link_rx_fec.sv
+dv/formal/sva/snz_link_rx_fec_window_sva.sv
 dv/tb/snz_tb_crc.c
 dv/tb/snz_tb_fec.c
 dv/unit/link_fec/tb_link_fec.sv
