@@ -7,7 +7,8 @@ module snz_link_rx_fec_window_fv
   import snz_fec_pkg::*;
 #(
   parameter int unsigned RETRY_DEPTH = 32,
-  parameter int unsigned ADDR_W      = $clog2(RETRY_DEPTH)
+  parameter int unsigned ADDR_W      = $clog2(RETRY_DEPTH),
+  parameter bit          WRAP_GOALS  = 1'b0
 ) (
   input logic                 i_clk,
   input logic                 i_rst_n,
@@ -178,14 +179,44 @@ module snz_link_rx_fec_window_fv
     end
   end
 
-  always_comb begin
-    if (i_rst_n && i_link_up) begin
-      cover (write && deliver_held);
-      cover (duplicate && deliver_held && (i_seq == expected));
-      cover (held_delivered_r == seq_t'(3));
-      cover (write && (seq_t'(i_seq - expected) == seq_t'(WINDOW - 1'b1)));
-      cover (duplicate && (seq_t'(expected - i_seq) == WINDOW));
-      cover ((seq_t'(next_r - oldest_r) == WINDOW) && (seq_t'(expected - oldest_r) == seq_t'(5)));
+  // The number wrap needs more than 512 clocks, so its goals are run apart
+  // from the others (WRAP_GOALS). Until e first reaches WRAP_FREE the sender
+  // is held to in-order traffic on a link that stays up, which leaves the
+  // solver only the last clocks to search. This narrows the traces and cannot
+  // make a goal reachable that is not.
+  localparam seq_t WRAP_FREE = seq_t'(500);
+
+  if (WRAP_GOALS) begin : g_number_wrap
+    logic free_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        free_r <= 1'b0;
+      end else if (expected == WRAP_FREE) begin
+        free_r <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (!init_r && !free_r && (expected != WRAP_FREE)) begin
+        assume (i_rst_n && i_link_up && i_valid && i_data && (i_seq == next_r) && !i_lost);
+      end
+      if (i_rst_n && i_link_up) begin
+        cover (write && (i_seq < expected));
+        cover (deliver_held && (expected == '0));
+      end
+    end
+  end else begin : g_reach
+    always_comb begin
+      if (i_rst_n && i_link_up) begin
+        cover (write && deliver_held);
+        cover (duplicate && deliver_held && (i_seq == expected));
+        cover (held_delivered_r == seq_t'(3));
+        cover (write && (seq_t'(i_seq - expected) == seq_t'(WINDOW - 1'b1)));
+        cover (duplicate && (seq_t'(expected - i_seq) == WINDOW));
+        cover ((seq_t'(next_r - oldest_r) == WINDOW) && (seq_t'(expected - oldest_r) == seq_t'(5)));
+        cover (write && (i_seq[ADDR_W-1:0] < expected[ADDR_W-1:0]));
+      end
     end
   end
 
