@@ -7,3 +7,9 @@
 
 formal:
 	dv/formal/run_formal.sh $(BUILD)
+
+# Planted window faults, each on a copy, outside CI
+.PHONY: formal-planted
+
+formal-planted:
+	dv/formal/run_planted.sh $(BUILD)
