@@ -73,7 +73,9 @@ rows cover every unit, including those whose layout meets sign-off.
    * - Formal depth, unpacker tail proof
      - The proof is bounded to 13 clocks (make formal).
 
-The other five proofs of make formal are unbounded.
+The other seven proofs of make formal are unbounded. Its two cover runs of
+the FEC receive window harness check goals within 36 clocks and within
+clocks 512 to 518 (section 12.8.1).
 
 10.3 Features and tests not yet built
 =====================================
@@ -135,6 +137,22 @@ The known weaknesses are listed below.
    * - Undriven outputs in make elab
      - The Yosys check does not report an undriven top-level output. Verilator's
        UNDRIVEN warning in make lint covers it.
+   * - FEC receive window proof, scope
+     - The checker of the window proofs has no property of the NAK runs, so
+       the NAK timer, the held-set search and the NAK send queue are checked
+       by the window's own assertions in simulation only. The receive replay
+       buffer and the flit data lie outside the window, so the proofs follow
+       sequence numbers, not payloads. The transmitter is replaced by an
+       abstract sender, and flits outside its input rules are not covered.
+       The planted fault window_plus_one, which writes a flit RETRY_DEPTH
+       ahead of e, passes the proof for that reason (section 12.8.1).
+   * - FEC receive window properties in the RTL
+     - The order, held_next, arriving and duplicate properties of
+       snz_link_rx_fec_window_sva, and the parts of read, write and state that
+       use the checker's record of written numbers, are not among the
+       window's own assertions. They run in simulation through the checker,
+       which the top-level and FEC link layer testbenches bind into the
+       window.
    * - Mutant M22
      - M22 (egress loss backlog width) survives and is waived in
        dv/mutants/waived.txt with its reason. It is not proved equivalent.

@@ -1698,35 +1698,68 @@ arriving slot is tracked each time the last one has left.
 
 The proofs are listed below with their sizes and engines. An unbounded proof
 holds for every reachable state. A bounded proof holds for the stated number
-of clocks from reset only.
+of clocks from reset only. A cover run shows that goals of its harness are
+reached, and it fails if one is not.
 
-=================  ==================================================  ====================================  ===================
-Proof              Properties                                          Size                                  Engine
-=================  ==================================================  ====================================  ===================
-cxs_egress         Credits held never exceed CXS_MAX_CREDIT, no flit   256-bit CXS data                      PDR, unbounded
-                   or return without a credit, none held in STOP, a
-                   grant beyond 15 or in STOP is ignored
-cxs_ingress        Credits outstanding never exceed CXS_MAX_CREDIT,    256-bit CXS data, 80-slot queue       PDR, unbounded
-                   each flit or return uses one credit at most once,
-                   none outstanding in STOP or ACTIVATE, grants only
-                   in RUN
-cxs_ingress_queue  The slot queue never holds more than QUEUE_SLOTS,   256-bit CXS data, 80-slot queue       PDR, unbounded
-                   a take never exceeds the count, the count equals
-                   pushes less takes
-packer             Slots taken since credit initialization less the    2 ports, pools up to 1024 slots,      BMC, 6 clocks
-                   far freed count never exceed the pool, a take       queues of up to 48 slots
-                   never exceeds the queue count
-link_tx            At most RETRY_DEPTH flits unacknowledged, no new    RETRY_DEPTH 4                         k-induction, depth
-                   flit taken into a full window, every flit sent is                                         8, unbounded
-                   one of the last RETRY_DEPTH written or the idle
-                   number
-link_rx            The n-th accepted data flit carries sequence        RETRY_DEPTH 4                         k-induction, depth
-                   number n - 1 and its own payload                                                          8, unbounded
-unpacker_order     Every slot reaches the head once and in order,      32-slot pool, 2 CXS slots, 8-bit      BMC, 9 clocks
-                   nothing is shown that did not arrive                slot data
-unpacker_tail      The tail holds at most its 8 rows, the pool is      512-slot pool, 2 CXS slots, 8-bit     BMC, 13 clocks
-                   never overfilled                                    slot data, RAM rows free
-=================  ==================================================  ====================================  ===================
+========================  ==================================================  ====================================  ===================
+Proof                     Properties                                          Size                                  Engine
+========================  ==================================================  ====================================  ===================
+cxs_egress                Credits held never exceed CXS_MAX_CREDIT, no flit   256-bit CXS data                      PDR, unbounded
+                          or return without a credit, none held in STOP, a
+                          grant beyond 15 or in STOP is ignored
+cxs_ingress               Credits outstanding never exceed CXS_MAX_CREDIT,    256-bit CXS data, 80-slot queue       PDR, unbounded
+                          each flit or return uses one credit at most once,
+                          none outstanding in STOP or ACTIVATE, grants only
+                          in RUN
+cxs_ingress_queue         The slot queue never holds more than QUEUE_SLOTS,   256-bit CXS data, 80-slot queue       PDR, unbounded
+                          a take never exceeds the count, the count equals
+                          pushes less takes
+packer                    Slots taken since credit initialization less the    2 ports, pools up to 1024 slots,      BMC, 6 clocks
+                          far freed count never exceed the pool, a take       queues of up to 48 slots
+                          never exceeds the queue count
+link_tx                   At most RETRY_DEPTH flits unacknowledged, no new    RETRY_DEPTH 4                         k-induction, depth
+                          flit taken into a full window, every flit sent is                                         8, unbounded
+                          one of the last RETRY_DEPTH written or the idle
+                          number
+link_rx                   The n-th accepted data flit carries sequence        RETRY_DEPTH 4                         k-induction, depth
+                          number n - 1 and its own payload                                                          8, unbounded
+link_rx_fec_window        FEC receive window: every data flit is delivered    RETRY_DEPTH 32, numbers modulo 512    k-induction, depth
+                          once and in order, and the receive replay buffer                                          8, unbounded
+                          is never overrun (section 12.8.1)
+link_rx_fec_window_small  The same properties                                 RETRY_DEPTH 64 (small FEC build),     k-induction, depth
+                                                                              numbers modulo 512                    8, unbounded
+link_rx_fec_window_reach  Cover goals of the window harness: gaps, held       RETRY_DEPTH 32                        BMC cover, 36
+                          deliveries, a full window, duplicates, the                                                clocks
+                          buffer entry wrap
+link_rx_fec_window_wrap   Cover goals of the sequence number wrap             RETRY_DEPTH 32                        BMC cover, clocks
+                                                                                                                    512 to 518
+unpacker_order            Every slot reaches the head once and in order,      32-slot pool, 2 CXS slots, 8-bit      BMC, 9 clocks
+                          nothing is shown that did not arrive                slot data
+unpacker_tail             The tail holds at most its 8 rows, the pool is      512-slot pool, 2 CXS slots, 8-bit     BMC, 13 clocks
+                          never overfilled                                    slot data, RAM rows free
+========================  ==================================================  ====================================  ===================
+
+``make formal BUILD=build/formal`` with ``FORMAL_JOBS=2`` gave the results
+below on the present tree. The times are wall-clock times of single proofs,
+measured while other jobs shared the machine's eight cores, and the whole run
+took about 4.5 minutes. Every proof has its own limit of 900 s.
+
+========================  =====  ========  =============  ======  =====
+Proof                     Mode   Engine    Depth          Result  Time
+========================  =====  ========  =============  ======  =====
+cxs_egress                prove  abc pdr   unbounded      PASS    1 s
+cxs_ingress               prove  abc pdr   unbounded      PASS    5 s
+cxs_ingress_queue         prove  abc pdr   unbounded      PASS    12 s
+packer                    bmc    abc bmc3  6              PASS    48 s
+link_tx                   prove  yices     8 (induction)  PASS    6 s
+link_rx                   prove  yices     8 (induction)  PASS    12 s
+link_rx_fec_window        prove  bitwuzla  8 (induction)  PASS    23 s
+link_rx_fec_window_small  prove  bitwuzla  8 (induction)  PASS    69 s
+link_rx_fec_window_reach  cover  bitwuzla  36             PASS    258 s
+link_rx_fec_window_wrap   cover  yices     512 to 518     PASS    41 s
+unpacker_order            bmc    abc bmc3  9              PASS    20 s
+unpacker_tail             bmc    abc bmc3  13             PASS    29 s
+========================  =====  ========  =============  ======  =====
 
 The input rules assumed are: good check bits on CXSCRDGNT (egress) and on
 CXSVALID and CXSCRDRTN (ingress), with the other check bits free, so ports
@@ -1738,6 +1771,8 @@ group closes within 32 slots and one CXS flit of slots arrives per clock at
 most (packer). Everything else is free, including flits sent without a
 credit, acknowledges and NAKs of any value, retrains, link loss and CRC
 errors.
+The input rules of the FEC receive window proofs are given in section
+12.8.1.
 
 The packer and the unpacker are proved with reduced sizes because their
 proofs grow fastest. The unpacker reads the slot layout with 8 data bits per
@@ -1752,6 +1787,127 @@ than a pass: a counterexample, an undecided proof, a time-out or an error.
 A proof that fails on the current design stays in the suite and is listed in
 ``dv/formal/known_failures.txt`` with its reason. It is reported as a known
 failure and must still fail with a counterexample.
+
+12.8.1 FEC receive window
+-------------------------
+
+The window proofs check ``snz_link_rx_fec_window``, which keeps ``e``, ``h``
+and the held set and decides the outcome of every good flit (section
+13.6.2). The NAK timer, the held-set search and the NAK send queue are part
+of the module and are included, but no property of the checker concerns the
+NAK runs. The flit data path and the receive replay buffer itself lie outside
+the module, so flits are checked by their sequence numbers.
+
+The checker ``snz_link_rx_fec_window_sva`` counts the flits delivered since
+the link came up and keeps its own record of the number written into each
+entry of the receive replay buffer. A flit delivered from the buffer is known
+by the number that was written into the entry read, not by the address, and
+an arriving flit by its own number. Every delivered number must equal the
+count of flits delivered before it, which gives delivery of each number
+exactly once and in order. The outcome of each flit is worked out from the
+record and compared with the window's outputs. The properties are listed
+below.
+
+==============  ================================================================
+Property        Condition
+==============  ================================================================
+order           Every delivered flit carries the number that equals the count of
+                earlier deliveries
+held_next       A held flit is delivered in every flit cycle in which its number
+                is ``e``, and no other flit is delivered from the buffer
+arriving        An arriving flit is delivered exactly when it carries ``e`` and
+                ``e`` is not held
+read            The buffer is read exactly for a held delivery, at an entry that
+                holds a flit
+write           A flit is written exactly when it lies 1 to RETRY_DEPTH - 1 ahead
+                of ``e`` and is not held, into an entry that holds no flit
+collision       No entry is written and read in the same clock
+duplicate       A flit is a duplicate exactly when it is held or lies RETRY_DEPTH
+                or more behind the window
+range           Every held number lies from ``e`` to ``e + RETRY_DEPTH - 1``
+state           ``e`` equals the delivery count, ``e - 1`` and ``e + 1`` agree
+                with it, the held set equals the entries written and not yet
+                read, and every recorded number lies in its own entry
+shown           ``h - e`` is kept exactly, is at most RETRY_DEPTH, and every held
+                number lies below ``h``
+==============  ================================================================
+
+The first eight properties are the rule. The last two hold the window's
+registers to the checker's record, and k-induction needs them, together with
+three invariants of the harness's sender: at most RETRY_DEPTH numbers from
+``u`` to ``n - 1``, ``e`` from ``u`` to ``n``, and ``h - e`` at most
+``n - e``. In simulation the checker is bound into the window in the
+top-level testbench and in the FEC link layer unit testbench (section
+12.5.4), so its concurrent assertions run in every FEC build.
+
+The harness ``snz_link_rx_fec_window_fv`` replaces the transmitter and the
+link with an abstract sender, which keeps its next number ``n`` and its
+oldest unacknowledged number ``u``. The link is taken to keep order, so the
+sender is placed at the clock in which the arriving flit was sent. The input
+rules are as follows.
+
+* Reset in the first clock, and good flits only while the link is up and in
+  a flit cycle.
+* A data flit is new, carrying ``n`` while ``n - u`` is below RETRY_DEPTH,
+  or a replay of a number from ``u`` to ``n - 1``. An idle flit carries
+  ``n``.
+* A new data flit may be lost on the link. It still moves ``n`` on, under
+  the same limit, and takes the flit cycle. Other lost flits are not
+  offered.
+* The acknowledge moves ``u`` on to any number up to ``e``.
+* A NAK run is taken only while one is offered.
+
+Retrains, link loss, the NAK timeout and the flit cycles are otherwise free.
+The harness runs at RETRY_DEPTH 32, and ``link_rx_fec_window_small`` at the
+small FEC build's 64. Sequence numbers keep their 9 bits in both, because
+FEC_SEQ_W is a constant of the package.
+
+The two cover runs show that the properties are met by traces with gaps,
+held flits and full windows, not only by in-order traffic. The goals and the
+clock at which each was reached are given below.
+
+=========================  ========================================================  =====
+Run                        Goal                                                      Clock
+=========================  ========================================================  =====
+link_rx_fec_window_reach   A flit written while a held flit is delivered             4
+link_rx_fec_window_reach   A copy of a held ``e`` arrives and is dropped while the   4
+                           held flit is delivered
+link_rx_fec_window_reach   Three flits delivered from the buffer                     7
+link_rx_fec_window_reach   A flit written at ``e + RETRY_DEPTH - 1``                 32
+link_rx_fec_window_reach   A replay RETRY_DEPTH behind ``e`` dropped as a duplicate  33
+link_rx_fec_window_reach   The sender's window full while ``e`` is 5 past ``u``      33
+link_rx_fec_window_reach   A flit written into an entry below that of ``e``          33
+link_rx_fec_window_wrap    A flit written whose number has passed 511 while ``e``    513
+                           has not
+link_rx_fec_window_wrap    Number 0 delivered from the buffer after the wrap         515
+=========================  ========================================================  =====
+
+The wrap goals lie beyond clock 512, so ``link_rx_fec_window_wrap`` checks
+only clocks 512 to 518, and it assumes in-order traffic on a link that stays
+up until ``e`` first reaches 500. That assumption narrows the traces the
+solver searches and cannot make an unreachable goal reachable.
+
+``make formal-planted`` applies each fault of ``dv/formal/planted.tsv`` to a
+copy of the window and runs ``link_rx_fec_window`` against it. Every fault
+must end with the listed result, and a counterexample from reset is the only
+kill. The results below were measured by that target.
+
+=================  ==============================================  ==============================
+Fault              Change                                          Result
+=================  ==============================================  ==============================
+held_no_advance    ``e`` does not move on a delivery from the      Counterexample at clock 5
+                   buffer, so its number can be delivered again
+skip_one           ``e`` moves on by two at every delivery         Counterexample at clock 2
+overwrite_held     A copy of a held number is written again over   Counterexample at clock 3
+                   its entry
+held_not_cleared   A delivered number stays in the held set        Counterexample at clock 5
+window_plus_one    A flit RETRY_DEPTH ahead of ``e`` is written    Proof passes, as listed
+=================  ==============================================  ==============================
+
+The last fault is listed to pass. It changes the handling of a flit
+RETRY_DEPTH ahead of ``e`` only, and the input rules never send one,
+because ``n - u`` stays below RETRY_DEPTH and ``u`` never passes ``e``
+(section 13.6.1).
 
 12.9 Gate-level simulation
 ==========================

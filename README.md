@@ -95,6 +95,7 @@ one per core (`make test JOBS=2`).
 | `make test` | Unit tests, the testbench self-test and top-level tests of both builds, with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
 | `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
+| `make formal-planted` | The FEC receive window proof against planted faults, each on a copy of the RTL |
 | `make coverage` | Every test of `make test` on instrumented builds in `build/coverage`, then `make coverage-report`: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt`. CI runs its tests instrumented and calls `make coverage-report COV_DIR=build` |
 | `make regress` | Every top-level test with seeds 1 to 10 on both builds |
 | `make model` | Rumur runs of the three protocol models and their planted faults |
@@ -126,7 +127,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,308 checks | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.9 %, 98.2 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
-| Proofs of the credit, window, order and buffer invariants | pass | 8 of 8 (5 unbounded, 3 bounded) | | `make formal` |
+| Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 28 of 31 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
 | CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 656 s; two cores: 4,014 s (tree before the self-test, the FEC unit testbench and the format check) | | `.ci/run` |
