@@ -1822,8 +1822,8 @@ read            The buffer is read exactly for a held delivery, at an entry that
 write           A flit is written exactly when it lies 1 to RETRY_DEPTH - 1 ahead
                 of ``e`` and is not held, into an entry that holds no flit
 collision       No entry is written and read in the same clock
-duplicate       A flit is a duplicate exactly when it is held or lies RETRY_DEPTH
-                or more behind the window
+duplicate       A flit is a duplicate exactly when it is held or lies outside
+                ``e`` to ``e + RETRY_DEPTH - 1``
 range           Every held number lies from ``e`` to ``e + RETRY_DEPTH - 1``
 state           ``e`` equals the delivery count, ``e - 1`` and ``e + 1`` agree
                 with it, the held set equals the entries written and not yet
