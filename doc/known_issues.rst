@@ -137,6 +137,12 @@ The known weaknesses are listed below.
    * - Undriven outputs in make elab
      - The Yosys check does not report an undriven top-level output. Verilator's
        UNDRIVEN warning in make lint covers it.
+   * - FEC receive window proof, size
+     - make formal proves the window at RETRY_DEPTH 32 and at the small FEC
+       build's 64. The large FEC build's 256 is not part of make formal. One
+       run of the same proof at 256, outside make formal, passed its
+       k-induction in 1,069 s of wall-clock time, above the 900 s limit of
+       each proof.
    * - FEC receive window proof, scope
      - The checker of the window proofs has no property of the NAK runs, so
        the NAK timer, the held-set search and the NAK send queue are checked

@@ -1860,7 +1860,8 @@ rules are as follows.
 Retrains, link loss, the NAK timeout and the flit cycles are otherwise free.
 The harness runs at RETRY_DEPTH 32, and ``link_rx_fec_window_small`` at the
 small FEC build's 64. Sequence numbers keep their 9 bits in both, because
-FEC_SEQ_W is a constant of the package.
+FEC_SEQ_W is a constant of the package. The large FEC build's 256 is not
+part of ``make formal`` (section 10.4).
 
 The two cover runs show that the properties are met by traces with gaps,
 held flits and full windows, not only by in-order traffic. The goals and the
