@@ -953,10 +953,14 @@ class snz_tb_lane_monitor;
                       $sformatf("%s: acknowledge went back from %0d to %0d", name, fec_ack_tx, ack));
     snz_tb_log::check(unsent <= cfg.retry_depth,
                       $sformatf("%s: acknowledge %0d for a flit not sent (next %0d)", name, ack, partner.fec_next));
+    // The far transmitter's data stream has broken for a retrain, so its
+    // receiver may already be realigning and drop this flit
     if (!corrupt_now) begin
       fec_ack_good = ack;
-      partner.fec_ack_time.push_back(window_time + rx_offset());
-      partner.fec_ack_value.push_back(ack);
+      if (partner.in_data) begin
+        partner.fec_ack_time.push_back(window_time + rx_offset());
+        partner.fec_ack_value.push_back(ack);
+      end
     end
     if (ahead != 0 && ahead <= cfg.retry_depth && partner.fec_store[ack] != null) begin
       longint loop;
