@@ -12,7 +12,7 @@ SYN_FILE_LIST ?= rtl/snz_d2d.f
 # Top parameters as "NAME VALUE" pairs, for example UNIT_PARAMS="RETRY_DEPTH 32"
 UNIT_PARAMS   ?=
 
-.PHONY: synth synth-small synth-unit synth-large-units synth-large-shell synth-large-link
+.PHONY: synth synth-fec synth-small synth-unit synth-large-units synth-large-shell synth-large-link
 
 # -----------------------------------------------------------------------------
 # Flow call for one design: $(1) module, $(2) top parameters, $(3) flow
@@ -56,15 +56,37 @@ synth-unit:
 # ingress and the four egress ports share one netlist each. Each unit is
 # synthesized alone and in parallel, the top level is read with the units as
 # black boxes, and the linked netlist is timed at the slow corner.
-LARGE_DIR   := $(SYN_DIR)/large
-LARGE_UNITS := snz_unpacker snz_lane snz_packer snz_cxs_ingress snz_link_tx \
-               snz_link_rx snz_link_mgr snz_cxs_egress
-
+#
+# SYN_BUILD chooses the released large build or the large FEC build. A unit
+# that the FEC build gives other parameters than its defaults is synthesized
+# with the top level's values, and keeps its module name in the netlist.
+SYN_BUILD   ?= large
 SYN_JOBS    ?= 8
 
+UNITS_large     := snz_unpacker snz_lane snz_packer snz_cxs_ingress snz_link_tx \
+                   snz_link_rx snz_link_mgr snz_cxs_egress
+UNITS_large_fec := snz_unpacker snz_lane snz_packer snz_cxs_ingress snz_link_tx_fec \
+                   snz_link_rx_fec snz_fec_dec snz_fec_enc snz_link_mgr snz_cxs_egress
+
+TOP_PARAMS_large     := SMALL 0
+TOP_PARAMS_large_fec := SMALL 0 FEC 1
+
+# Unit parameters that differ from the defaults
+PARAMS_large_fec_snz_packer   := SLOT_LIMIT 13
+PARAMS_large_fec_snz_link_mgr := FEC 1
+
+LARGE_DIR    := $(SYN_DIR)/$(SYN_BUILD)
+LARGE_UNITS  := $(UNITS_$(SYN_BUILD))
+LARGE_PARAMS := $(TOP_PARAMS_$(SYN_BUILD))
+
 synth:
+	@test -n "$(LARGE_UNITS)" || { echo "FAIL no units for SYN_BUILD=$(SYN_BUILD)"; exit 1; }
 	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-large-units
 	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-large-link
+
+# Large FEC build, into build/syn/large_fec
+synth-fec:
+	$(MAKE) --no-print-directory synth SYN_BUILD=large_fec
 
 synth-large-units: $(addprefix synth-large-unit-,$(LARGE_UNITS)) synth-large-shell
 
@@ -75,7 +97,8 @@ synth-large-unit-%:
 	@/usr/bin/time -v -o $(LARGE_DIR)/$*/time.txt env TMPDIR=/tmp SYNTH_HIERARCHICAL=1 \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
 	  DESIGN_NAME=$* WORK_HOME=$(LARGE_DIR)/$* SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) \
-	  SNZ_REPORT_DIR=$(LARGE_DIR)/$* synth > $(LARGE_DIR)/$*/synth.log 2>&1 \
+	  SNZ_REPORT_DIR=$(LARGE_DIR)/$* VERILOG_TOP_PARAMS="$(PARAMS_$(SYN_BUILD)_$*)" \
+	  synth > $(LARGE_DIR)/$*/synth.log 2>&1 \
 	  || { echo "FAIL synthesis of $*, see $(LARGE_DIR)/$*/synth.log"; exit 1; }
 	@test -s $(LARGE_DIR)/$*/results/asap7/$*/base/1_2_yosys.v \
 	  || { echo "FAIL no netlist for $*"; exit 1; }
@@ -100,7 +123,7 @@ synth-large-link: $(addprefix synth-large-flat-,$(LARGE_UNITS))
 	/usr/bin/time -v -o $(LINK_DIR)/time.txt env TMPDIR=/tmp SNZ_NETLIST=1_synth.v SNZ_STA_KINDS=0 \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
 	  DESIGN_NAME=snz_d2d_top WORK_HOME=$(LINK_DIR) SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) \
-	  SNZ_REPORT_DIR=$(LINK_DIR) VERILOG_TOP_PARAMS="SMALL 0" run RUN_SCRIPT=$(SYN_STA) \
+	  SNZ_REPORT_DIR=$(LINK_DIR) VERILOG_TOP_PARAMS="$(LARGE_PARAMS)" run RUN_SCRIPT=$(SYN_STA) \
 	  > $(LINK_DIR)/sta.log 2>&1 || { echo "FAIL timing of the linked build, see $(LINK_DIR)/sta.log"; exit 1; }; \
 	grep -q '^worst_slack' $(LINK_DIR)/summary.txt || { echo "FAIL no slack reported"; exit 1; }; \
 	echo "timing_s     $$(( $$(date +%s) - start ))" >> $(LINK_DIR)/summary.txt; \
@@ -130,7 +153,7 @@ synth-large-shell:
 	@env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=snz_d2d_top WORK_HOME=$(LARGE_DIR)/shell \
 	  SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) SNZ_REPORT_DIR=$(LARGE_DIR)/shell \
-	  VERILOG_TOP_PARAMS="SMALL 0" SYNTH_BLACKBOXES="$(LARGE_UNITS)" \
+	  VERILOG_TOP_PARAMS="$(LARGE_PARAMS)" SYNTH_BLACKBOXES="$(LARGE_UNITS)" \
 	  $(LARGE_DIR)/shell/results/asap7/snz_d2d_top/base/1_2_yosys.v > $(LARGE_DIR)/shell/synth.log 2>&1 \
 	  || { echo "FAIL top level shell, see $(LARGE_DIR)/shell/synth.log"; exit 1; }
 
