@@ -108,6 +108,9 @@ synth-large-unit-%:
 # by path kind. Each unit netlist is flattened into one module, so that
 # submodules of the same name in two units cannot meet, and the black box
 # instances of the top level lose their parameters, which OpenSTA cannot read.
+# OpenSTA only warns when an instance names a port that its unit lacks or
+# connects a net of another width (STA-0201, STA-0200), so the target fails
+# on either.
 LINK_DIR     := $(LARGE_DIR)/link
 LINK_RESULTS := $(LINK_DIR)/results/asap7/snz_d2d_top/base
 
@@ -125,6 +128,7 @@ synth-large-link: $(addprefix synth-large-flat-,$(LARGE_UNITS))
 	  DESIGN_NAME=snz_d2d_top WORK_HOME=$(LINK_DIR) SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) \
 	  SNZ_REPORT_DIR=$(LINK_DIR) VERILOG_TOP_PARAMS="$(LARGE_PARAMS)" run RUN_SCRIPT=$(SYN_STA) \
 	  > $(LINK_DIR)/sta.log 2>&1 || { echo "FAIL timing of the linked build, see $(LINK_DIR)/sta.log"; exit 1; }; \
+	! grep -E 'STA-020[01]\]' $(LINK_DIR)/sta.log || { echo "FAIL unit ports differ from the top level"; exit 1; }; \
 	grep -q '^worst_slack' $(LINK_DIR)/summary.txt || { echo "FAIL no slack reported"; exit 1; }; \
 	echo "timing_s     $$(( $$(date +%s) - start ))" >> $(LINK_DIR)/summary.txt; \
 	echo "timing_mem   $$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(LINK_DIR)/time.txt) KB" \
