@@ -62,6 +62,10 @@ rows cover every unit, including those whose layout meets sign-off.
        parameters allow, the small build, has 272,052 cells, above the 40,000
        cells that a layout here can route, and no machine here can route it
        whole. Its make synth-unit timing (section 11.5) stands in for layout.
+   * - make synth-fec, large FEC build
+     - Not run. Only the shell of the FEC top level and the link steps on
+       stand-in unit netlists were run (section 11.6.1), so the FEC build
+       has no timing figure.
    * - Gate-level simulation, large build
      - The large-build netlist has not been simulated.
    * - Formal depth, packer proof
@@ -249,9 +253,18 @@ The known weaknesses are listed below.
        work-conserving round robin must. Shares at quanta far apart under
        saturation are checked by the packer unit test only (section 9.5).
    * - Full-size synthesis, units mapped alone
-     - make synth maps each unit with its own ports as the boundary and links
-       the unit netlists, so no logic is optimized across units and the nets
-       between units have no buffer tree before placement (section 11.6).
+     - make synth and make synth-fec map each unit with its own ports as the
+       boundary and link the unit netlists, so no logic is optimized across
+       units and the nets between units have no buffer tree before placement
+       (section 11.6).
+   * - Full-size synthesis, unit parameters
+     - The parameters of the FEC build's unit runs are listed by hand in
+       syn/synth.mk (section 11.6.1). A unit synthesized with other values
+       than the top level gives it links without a message when its ports
+       keep their widths, as they do for the packer's SLOT_LIMIT and the link
+       manager's FEC. The list was checked against the parameters of the
+       black box instances in the FEC shell, and nothing checks it when the
+       top level changes.
    * - Full-size synthesis, run conditions
      - The unit netlists of the large-build result were made on a machine
        shared with test builds, the packer netlist from RTL that differed from

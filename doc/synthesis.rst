@@ -14,7 +14,8 @@ at the slow corner before placement.
 
 The make targets below are defined in ``syn/synth.mk``. Every output is
 written under ``build/syn/<module>/`` (``build/syn/large/`` for ``make
-synth``), which is cleared at the start of each run.
+synth`` and ``build/syn/large_fec/`` for ``make synth-fec``), which is cleared
+at the start of each run.
 
 =====================================  ===========================================================
 Target                                 Action
@@ -24,6 +25,8 @@ Target                                 Action
 ``make synth``                         Synthesize every distinct unit of the large build alone
                                        and in parallel, link their netlists under the top level
                                        and time the whole build at the slow corner
+``make synth-fec``                     Synthesize and time the large FEC build (``SMALL = 0``,
+                                       ``FEC = 1``) unit by unit as ``make synth`` does
 ``make synth-small``                   Synthesize and time ``snz_d2d_top`` in the small build
                                        (``SMALL = 1``) as one design
 =====================================  ===========================================================
@@ -39,6 +42,8 @@ Variable               Default                 Use
 ``SNZ_STA_KINDS``      1                       0 leaves out the worst path of each kind, which
                                                searches the netlist once per kind
 ``SYN_JOBS``           8                       Units synthesized at a time by ``make synth``
+``SYN_BUILD``          ``large``               Build of ``make synth``, ``large`` or ``large_fec``
+                                               (``make synth-fec`` sets ``large_fec``)
 ``SYN_FILE_LIST``      ``rtl/snz_d2d.f``       Source list, one path per line relative to the repository
 ``FLOW_HOME``          ``/opt/orfs/flow``      OpenROAD flow scripts
 =====================  ======================  ==========================================================
@@ -108,11 +113,13 @@ The flow settings that differ from the platform defaults are listed below.
      - NLDM fast libraries and the macros
      - The SRAM macros must be timed at both corners
    * - ``ADDITIONAL_LEFS``
-     - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``
-     - The macros that ``snz_ram_1p`` can instantiate
+     - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``,
+       ``fakeregfile_128x64``, ``fakeregfile_64x64``
+     - The macros that ``snz_ram_1p`` and ``snz_ram_2p`` can instantiate
    * - ``ADDITIONAL_LIBS``
-     - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``
-     - The macros that ``snz_ram_1p`` can instantiate
+     - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``,
+       ``fakeregfile_128x64``, ``fakeregfile_64x64``
+     - The macros that ``snz_ram_1p`` and ``snz_ram_2p`` can instantiate
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The macros have no layout
@@ -500,11 +507,63 @@ as the boundary, so no logic is optimized across units. The top-level nets
 between units get no buffer tree, which placement would add. Paths from the
 resets are not timed, as in every run before placement.
 
+The linked timing run fails when an instance of the top level names a port
+that its unit netlist lacks, or connects a net of another width to it
+(``STA-0201`` and ``STA-0200`` in ``sta.log``). OpenSTA reports both as
+warnings only and would otherwise time the build with those pins open.
+
 The earlier form of the target synthesized ``snz_d2d_top`` as one
 hierarchical design. Its last finished run, of the RTL before the registered
 take, took 4 h 33 min and gave -756.5 ps in the take loop that the present
 RTL breaks, with 1,784,728 cells. Its run of the later RTL was stopped by the
 out-of-memory handler after 1 h 23 min.
+
+11.6.1 Large FEC build
+----------------------
+
+``make synth-fec`` runs the steps of ``make synth`` on the large FEC build,
+``snz_d2d_top`` with ``SMALL = 0`` and ``FEC = 1``, and writes into
+``build/syn/large_fec/``, so the result of the released build is kept. It is
+the same as ``make synth SYN_BUILD=large_fec``. The shell is read with the
+FEC top parameters, and the linked netlist is timed as in section 11.6.
+
+The FEC build has ten distinct units. ``snz_link_tx_fec`` and
+``snz_link_rx_fec`` take the place of the CRC link layers, and the encoder and
+decoder are added. A unit to which the top level gives other values than its
+defaults is synthesized with the top level's values as top parameters, and it
+keeps its module name, so its flattened netlist still matches the black box
+instance once the parameters are stripped. The table below gives the
+parameters of each unit run.
+
+==========================  ========================================================
+Parameters of the unit run  Units
+==========================  ========================================================
+Defaults                    ``snz_unpacker``, ``snz_lane``, ``snz_cxs_ingress``,
+                            ``snz_cxs_egress``, ``snz_link_tx_fec``,
+                            ``snz_link_rx_fec`` and ``snz_fec_dec``
+``SLOT_LIMIT 13``           ``snz_packer``
+``FEC 1``                   ``snz_link_mgr``
+None                        ``snz_fec_enc``
+==========================  ========================================================
+
+The values are listed in ``syn/synth.mk`` and must follow the top level. A
+unit run with other parameters than the top level's links without a message
+as long as its ports keep their widths, which is the case for both
+parameters in the table. The receive link layer's flit buffer is built of
+``fakeregfile_128x64`` macros behind ``snz_ram_2p``, and the flow reads them
+from the platform like the SRAM macros (section 11.2).
+
+Like ``make synth``, the target maps every unit with its own ports as the
+boundary, puts no buffer tree on the nets between units, leaves the reset
+paths and the worst path of each kind untimed, and does not time the fast
+corner.
+
+The target has not been run in full, and no figure of the FEC build exists.
+Its shell was synthesized, and the link steps were run on stand-in unit
+netlists that have the ports of the units at the parameters of the table.
+All 18 instances linked without a port message, and a stand-in with a
+missing port, a port of another width or another module name failed the
+target.
 
 11.7 Synthesis run time
 =======================

@@ -100,6 +100,7 @@ one per core (`make test JOBS=2`).
 | `make model` | Rumur runs of the three protocol models and their planted faults |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
+| `make synth-fec` | The large FEC build (`SMALL 0`, `FEC 1`) through synthesis and timing as `make synth` does, into `build/syn/large_fec` |
 | `make pnr` | Layout of the units in `syn/pnr_plan.txt` (or one with `UNIT=<module>`) through routing, checked at the slow and fast corners |
 | `make synth-small` | The small build through synthesis and timing, into `build/syn/snz_d2d_top_small` |
 | `make gate` | The netlist of `make synth-small`, checked to be the netlist of the flow's database: top-level test `gate_smoke` in Verilator, compiled in blocks, and reset from unknown state in Icarus Verilog 13 |
