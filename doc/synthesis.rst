@@ -561,9 +561,11 @@ corner.
 The target has not been run in full, and no figure of the FEC build exists.
 Its shell was synthesized, and the link steps were run on stand-in unit
 netlists that have the ports of the units at the parameters of the table.
-All 18 instances linked without a port message, and a stand-in with a
+All 16 unit instances linked without a port message, and a stand-in with a
 missing port, a port of another width or another module name failed the
-target.
+target. The whole target was also run with the flow's synthesis step replaced
+by a copy of the stand-ins, which showed the parameters given to the shell,
+the unit runs and the timing run.
 
 11.7 Synthesis run time
 =======================
