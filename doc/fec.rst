@@ -6,9 +6,12 @@ FEC mode is a link layer for links whose raw bit error rate is too high for
 CRC and go-back-N alone. Every flit carries eight parity bytes of a
 Reed-Solomon code that corrects one byte in each of four interleaved
 codewords, and a flit that cannot be corrected is sent again alone, not with
-every flit after it. A top parameter builds FEC mode into the large or the
-small build. FEC mode is specified in this section and is not yet built
-(section 10.3).
+every flit after it. The top parameter ``FEC`` builds FEC mode into the large
+or the small build, and a build with ``FEC = 0`` is the released adapter. The
+testbench runs FEC mode in four builds: ``large_fec`` and ``small_fec`` set
+``FEC`` on both dies, and ``large_mix`` and ``small_mix`` on die A only
+(section 12.1.1). The steps of FEC mode that have not been run yet are listed
+in section 10.3.
 
 13.1 Design
 ===========
@@ -56,6 +59,13 @@ registers, latencies and figures of sections 2 to 12. A build with
 ``FEC = 1`` always runs FEC mode, and no register selects the mode. Both
 adapters of a link must be built with the same ``FEC`` and ``SMALL`` values.
 The top-level ports are those of section 2.3 in both cases.
+
+The ``FEC = 0`` builds have been compared with the released RTL by structure
+only. Yosys read each build with ``read_slang``, the macros as black boxes,
+and ran ``proc``, ``opt -full``, ``flatten``, ``opt -full`` and ``stat``. Both
+builds gave the same word-level cell count for every cell type as the released
+RTL. This comparison is not a formal equivalence proof, and no make target
+runs it.
 
 The values that change with ``FEC`` are given below.
 
@@ -894,19 +904,24 @@ with the testbench's PHY delay of CRC mode, so FEC mode covers the same PHY.
      - 600 MHz for every unit in FEC mode, the FEC units laid out whole
 
 The targets of sections 2.8 and 12.4 stay as they are and are measured on
-``FEC = 0`` builds.
+``FEC = 0`` builds. Top-level tests fec_f1 to fec_f4 measure F1 to F4 in
+``make top-large_fec`` and ``make top-small_fec``, and section 12.3.8 gives
+the figures. Section 11.5 gives the synthesis timing of the encoder and the
+decoder, and section 10.3 lists the synthesis and layout runs of FEC mode
+that have not been made.
 
 13.13 Verification
 ==================
 
-Selective replay is a replay protocol, so it is model-checked in Rumur
-before its RTL is written. The model covers one direction of data over a
-lossy in-order wire, the acknowledge and NAK runs back, the receive bitmap
-and buffer, the replay queue and both timers, at the smallest window where
-runs collide. It checks exactly-once in-order delivery, no buffer overrun
-and no deadlock, and each counterexample becomes a test.
+Selective replay was model-checked in Rumur before its RTL was written
+(section 8.5). The model covers one direction of data over a lossy in-order
+wire, the acknowledge and NAK runs back, the receive bitmap and buffer, the
+replay queue and both timers, at the smallest window where runs collide. It
+checks exactly-once in-order delivery, no buffer overrun and no deadlock, and
+its counterexamples and cover points gave the directed tests of section 8.7.
 
-The behavioral PHY of the testbench needs the faults below for FEC mode.
+The behavioral PHY and the lane monitor of the testbench place the faults
+below in FEC builds (section 12.1.1).
 
 * Random bit errors at a set rate, drawn as gaps between error bits.
 * Symbol errors placed in chosen codewords and positions.
@@ -915,63 +930,90 @@ The behavioral PHY of the testbench needs the faults below for FEC mode.
 
 The lane monitor checks the parity and CRC of every flit with its own
 implementation of section 13.4, and reads the header extension. The
-scoreboard is unchanged. The FEC builds of both sizes join make lint, make
-elab and CI.
+scoreboard is unchanged. ``make lint`` and ``make elab`` run the FEC builds of
+both sizes, and ``make test-top`` runs the four FEC builds of section
+12.1.1, so CI runs them all.
 
-The tests below follow from the rules of this section and do not exist yet.
-They run at the top level of both FEC builds unless a build is named.
+The top-level tests of FEC mode are listed below with the builds in which
+they run. Sections 12.1.1 and 12.3.6 to 12.3.8 give their seeds and results.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 42 36
+   :widths: 20 16 32 32
 
    * - Test
+     - Builds
      - Stimulus
      - Expected
+   * - bringup
+     - large_fec, small_fec
+     - The released test of section 12.3, unchanged.
+     - As in CRC mode.
+   * - fec_fault_smoke
+     - large_fec, small_fec
+     - Three symbol errors, a lane flit, a two-symbol error, a lost idle
+       flit and a lost data flit each way under traffic.
+     - CORRECTED_FLITS, UNCORRECTABLE_FLITS, BAD_AFTER_CORRECTION,
+       CRC_ERRORS and every CORRECTED_SYMBOLS of the far die equal to the
+       faults placed, no loss.
+   * - fec_ber_smoke
+     - large_fec, small_fec
+     - Random bit errors at 1e-5 per bit under traffic.
+     - Corrected symbols at each far die, no loss.
    * - fec_bringup
+     - large_fec, small_fec
      - Training and traffic on every port.
      - Every packet delivered once and in order. BUILD bit 1 set, the new
        registers at their reset values. No counter of section 13.10.3 above
        zero on a clean link.
    * - fec_symbol_sweep
+     - large_fec, small_fec
      - One symbol error in one flit at a time, for every codeword and every
        symbol position, with random values.
      - Each corrected, with no replay. CORRECTED_FLITS and the
        CORRECTED_SYMBOLS of the lane of section 13.4.4 each up by one per
        error.
    * - fec_two_symbols
+     - large_fec, small_fec
      - Two symbol errors in one codeword of chosen data flits.
      - Each flit bad (UNCORRECTABLE_FLITS or BAD_AFTER_CORRECTION), replayed
-       alone: FLITS_REPLAYED equals the bad data flits, no retrain.
+       alone. FLITS_REPLAYED equals the bad data flits, no retrain.
    * - fec_losses_one_trip
+     - large_fec, small_fec
      - Three single-flit losses within one round trip, repeated
        (finding 16).
      - Three runs, three replays, no retrain with ``retrain_threshold`` 3.
    * - fec_lost_head_replay
+     - large_fec, small_fec
      - The replay of the oldest flit lost again and again with later flits
        held, then traffic for more than 512 further numbers with a flit lost
        512 above a number of the replay after the retrain (finding 19).
      - One retrain when the head replays reach ``retrain_threshold``. The
        later loss requested and replayed, no loss.
    * - fec_lost_nak, fec_lost_replay, fec_lost_idle
+     - large_fec, small_fec
      - The flit carrying a NAK run lost, a replay flit lost, an idle flit
        lost, with ``retrain_threshold`` at its reset value.
      - Recovery by the NAK timer or the replay timer, no loss, no retrain.
        A lost idle flit with no NAK run causes no replay.
    * - fec_wrap
+     - large_fec, small_fec
      - Losses at sequence 511 to 0, and at the window edge
        ``e + RETRY_DEPTH - 1``.
      - No loss, runs that cross 511 replayed whole.
    * - fec_timer_behind
-     - Large build. Far acknowledges delayed so that a timer replay is more
-       than 128 behind ``e`` at sequence wrap (finding 14).
+     - large_fec
+     - Far acknowledges delayed so that a timer replay is more than 128
+       behind ``e`` at sequence wrap (finding 14).
      - The replay dropped as a duplicate, delivered once.
    * - fec_backlog_replay
+     - large_fec, small_fec
      - A loss under saturation, then replays, duplicates and a second loss
        arriving during the backlog drain (finding 17).
      - No loss, no ``snz_ram_2p_collision_a`` or buffer assertion, delivery
        in order.
    * - fec_retrain_backlog
+     - large_fec, small_fec
      - A register retrain with held flits waiting (for example 100 lost and
        101 to 355 held), then traffic for more than 512 further numbers
        with a flit lost 512 above a number of the replay after the retrain
@@ -980,43 +1022,57 @@ They run at the top level of both FEC builds unless a build is named.
        held flits counted in DUPLICATES. The later loss requested and
        replayed, no loss.
    * - fec_link_down_backlog
+     - large_fec, small_fec
      - A link down with held flits waiting.
      - Held flits flushed, losses within the loss event of section 12.2.
    * - fec_queue_full
+     - large_fec, small_fec
      - 20 consecutive data flits lost at ``e``, with a ``nak_timeout`` of 2,
        a long ``replay_timeout`` and a ``retrain_threshold`` of 0, so that
        the NAK timer requests the run faster than it is replayed (finding
        21).
      - NAKS_DROPPED above zero, no loss, no retrain.
    * - fec_lane_flit
+     - large_fec, small_fec
      - One lane wholly corrupted in one flit.
      - Large: corrected, counted on that lane. Small: a bad flit, replayed.
    * - fec_stuck_lane
-     - Large build. Logical lane 40 (bytes 160 to 163, in payload slot 9)
-       stuck at 0 in mid-traffic, with an idle flit between data flits that
-       fill all 13 payload slots (findings 15 and 20).
+     - large_fec
+     - Logical lane 40 (bytes 160 to 163, in payload slot 9) stuck at 0 in
+       mid-traffic, with an idle flit between data flits that fill all 13
+       payload slots (findings 15 and 20).
      - One retrain, LANE_CORRECTION_RUNS 1, BAD_FLIT_RUNS unchanged, the
        spare mapped, no loss.
    * - fec_mode_mismatch
-     - A FEC build against a ``FEC = 0`` build (finding 18).
+     - large_mix, small_mix
+     - A FEC build (die A) against a ``FEC = 0`` build (die B, finding 18).
      - MODE_MISMATCHES and LINK_DOWNS rising and the mode_mismatch interrupt
        on the FEC side, the other side in HANDSHAKE, no ACTIVE on either.
    * - fec_core_reset
+     - large_fec, small_fec
      - A core reset of one die under traffic with a backlog waiting, then an
        APB access in the first clock after the reset ends.
      - Link down and full training on both dies, losses within the loss
        event, traffic resumes from sequence 0.
    * - fec_registers
+     - large_fec, small_fec, large, small
      - Every new register read and written, and the same addresses in a
        ``FEC = 0`` build.
      - Reset values and access types of section 13.10. PSLVERR at the new
        addresses in the ``FEC = 0`` build.
-   * - fec_f1, fec_f2, fec_f3, fec_f4
-     - The measurements of targets F1 to F4.
+   * - fec_f1, fec_f2, fec_f3
+     - large_fec, small_fec
+     - The measurements of targets F1 to F3.
+     - The figures of section 13.12.
+   * - fec_f4
+     - large_fec
+     - The measurement of target F4.
      - The figures of section 13.12.
 
-``snz_fec_enc`` and ``snz_fec_dec`` also need unit tests against an
-implementation of section 13.4 written for the testbench. They cover every
-single-symbol error position and value in every codeword, two-symbol errors,
-and clean flits, and check the parity bytes, the corrected flit and the
-reported symbols and lanes.
+``snz_fec_enc`` and ``snz_fec_dec`` also have unit tests against an
+implementation of section 13.4 written for the testbench (section 12.5.2).
+They cover every single-symbol error position and value in every codeword,
+two-symbol errors, and clean flits, and check the parity bytes, the corrected
+flit and the reported symbols and lanes. The FEC link layers and the FEC part
+of the link manager have unit testbenches of their own (sections 12.5.3 and
+12.5.4).
