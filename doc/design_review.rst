@@ -314,45 +314,47 @@ No.   Failing case                                  Severity  Fix               
 The plan of FEC mode was reviewed against the requirements and the
 architecture alone, before any of its design work. The findings continue the
 numbering of section 9.1 and are listed below. Section 13 holds each fix.
-None of the tests or runs named here exists yet, and FEC mode is listed in
-section 10.3.
+The tests named here ran with seed 1 unless other seeds are given, in
+``make top-large_fec``, ``make top-small_fec``, ``make top-large_mix`` and
+``make top-small_mix`` (section 12.3.8).
 
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run
 ====  ============================================  ========  ==================================================  ========================================
-14    Large build, saturated, no errors, PHY delay  High      FEC builds number flits modulo 512, with bit 8 of   Top tests fec_f1 in both FEC builds and
-      of CRC mode. The FEC stages add about six               sequence and acknowledge in the header extension,   fec_timer_behind (large), not yet built
-      clocks to the acknowledgment loop, so the               and RETRY_DEPTH is 256 (large) and 64 (small).
-      window of 128 fills 6 to 8 clocks before                Section 13.6.1
-      each acknowledge and goodput falls to about
-      76.5% of raw, below F1. A window above 128
+14    Large build, saturated, no errors, PHY delay  High      FEC builds number flits modulo 512, with bit 8 of   Top tests fec_f1 (large_fec and
+      of CRC mode. The FEC stages add about six               sequence and acknowledge in the header extension,   small_fec: 81.25% of raw lane bandwidth,
+      clocks to the acknowledgment loop, so the               and RETRY_DEPTH is 256 (large) and 64 (small).      no idle flit) and fec_timer_behind
+      window of 128 fills 6 to 8 clocks before                Section 13.6.1                                      (large_fec, seeds 1 and 2: the timer
+      each acknowledge and goodput falls to about                                                                 replay dropped as a duplicate), both
+      76.5% of raw, below F1. A window above 128                                                                  passed
       is unsafe with 8-bit numbers, because a
       timer replay of e - 136 is 120 ahead modulo
       256 and is delivered twice
-15    Large build, one lane stuck. Every flit has   High      Per logical lane, a count of consecutive flits      Top test fec_stuck_lane (large), not yet
-      one bad byte per codeword and all are                   with a corrected symbol on that lane requests a     built
-      corrected, so no flit is bad and no retrain             retrain at LANE_CORRECTION_THRESHOLD, and the
+15    Large build, one lane stuck. Every flit has   High      Per logical lane, a count of consecutive flits      Top test fec_stuck_lane (large_fec, seed
+      one bad byte per codeword and all are                   with a corrected symbol on that lane requests a     1: one retrain, LANE_CORRECTION_RUNS 1,
+      corrected, so no flit is bad and no retrain             retrain at LANE_CORRECTION_THRESHOLD, and the       the spare mapped), passed
       rule fires. The codewords have no correction            retrain's PRBS step maps the spare. Section 13.7,
       left, and at 1e-5 per bit about 2% of flits             where finding 20 replaces the count by a score
       become bad, which leaves goodput near 28% of
       error-free
-16    Flits 10, 40 and 90 are lost within one       Medium    Only a head replay, one that starts at the oldest   Top tests fec_losses_one_trip (no
-      round trip. Each is requested as its own run            unacknowledged flit, counts toward                  retrain) and fec_lost_head_replay (one
-      while the acknowledge stays at 9, so three              retrain_threshold, and it counts without progress   retrain), not yet built
-      replays count without progress and a                    only with no acknowledge progress since the
-      retrain_threshold of 3 retrains the link                previous head replay. Section 13.6.5
-17    The receive replay buffer in two one-port     Low       The buffer is built from 1R1W register-file macros  Top test fec_backlog_replay with the
-      banks by sequence parity. Flit 13 is read               behind the two-port wrapper snz_ram_2p. Section     buffer assertions, and synthesis with
-      for delivery while the replay of 21 arrives             13.9.3                                              the macros. Neither is built or run yet
-      and must be written to the same bank. Any
-      bank count collides for a write at a
+16    Flits 10, 40 and 90 are lost within one       Medium    Only a head replay, one that starts at the oldest   Top tests fec_losses_one_trip (large_fec
+      round trip. Each is requested as its own run            unacknowledged flit, counts toward                  and small_fec, seeds 1 and 2: no
+      while the acknowledge stays at 9, so three              retrain_threshold, and it counts without progress   retrain) and fec_lost_head_replay
+      replays count without progress and a                    only with no acknowledge progress since the         (large_fec and small_fec: one retrain at
+      retrain_threshold of 3 retrains the link                previous head replay. Section 13.6.5                the reset retrain_threshold of 4), both
+                                                                                                                  passed
+17    The receive replay buffer in two one-port     Low       The buffer is built from 1R1W register-file macros  Top test fec_backlog_replay (large_fec
+      banks by sequence parity. Flit 13 is read               behind the two-port wrapper snz_ram_2p. Section     and small_fec: a second loss and
+      for delivery while the replay of 21 arrives             13.9.3                                              duplicates during the drain, no
+      and must be written to the same bank. Any                                                                   assertion), passed. Synthesis with the
+      bank count collides for a write at a                                                                        macros not yet run (section 10.3)
       distance from the read that is a multiple of
       the bank count
-18    A FEC build linked to a released adapter      Low       Only FEC builds check the mode, in flag bit 3 of    Top test fec_mode_mismatch (a FEC build
-      sees mode 0 and takes the link down with the            the HELLO, which released adapters ignore. The FEC  against a FEC = 0 build), not yet built
-      new cause. The released adapter has no mode             build goes down on every HELLO of the other mode
-      field, so it cannot report the mismatch                 and never latches its tag, so the released adapter
-                                                              waits in HANDSHAKE, which has no timeout, and
+18    A FEC build linked to a released adapter      Low       Only FEC builds check the mode, in flag bit 3 of    Top test fec_mode_mismatch (large_mix
+      sees mode 0 and takes the link down with the            the HELLO, which released adapters ignore. The FEC  and small_mix: MODE_MISMATCHES 44 then
+      new cause. The released adapter has no mode             build goes down on every HELLO of the other mode    90 and LINK_DOWNS 45 then 90 on the FEC
+      field, so it cannot report the mismatch                 and never latches its tag, so the released adapter  die 3,000 clocks apart, the other die in
+                                                              waits in HANDSHAKE, which has no timeout, and       HANDSHAKE), passed
                                                               neither side reaches ACTIVE. Section 13.8
 ====  ============================================  ========  ==================================================  ========================================
 
@@ -361,26 +363,26 @@ No.   Failing case                                  Severity  Fix               
 
 Section 13 was reviewed before any RTL of FEC mode was written. The findings
 continue the numbering of section 9.6 and are listed below, and section 13
-holds each fix. None of the tests named here exists yet, and FEC mode is
-listed in section 10.3.
+holds each fix. The tests named here ran with seed 1 in the targets of
+section 9.6.
 
 ====  ============================================  ========  ==================================================  ========================================
 No.   Failing case                                  Severity  Fix                                                 Test or run
 ====  ============================================  ========  ==================================================  ========================================
-19    e = 100 with 101 to 355 held after 100 was    High      Every delivery removes its number from the held     Top tests fec_retrain_backlog and
-      lost. After a retrain the transmitter                   set, whichever copy is delivered. A copy that       fec_lost_head_replay, run on for more
-      replays 100 to 355. 100 is delivered, then              arrives at d = 0 while its number is held is a      than 512 numbers with a flit lost 512
-      the copy of 101 arrives at d = 0 and is                 duplicate, dropped and counted in DUPLICATES, and   above a replayed number, not yet built
-      delivered, but only a delivery from the                 the held copy is delivered in the same flit cycle.
-      buffer left the held set, so 101 to 355 stay            Sections 13.6.2, 13.6.6 and 13.6.7
-      held. One lap (512 numbers) later a lost 613
+19    e = 100 with 101 to 355 held after 100 was    High      Every delivery removes its number from the held     Top tests fec_retrain_backlog
+      lost. After a retrain the transmitter                   set, whichever copy is delivered. A copy that       (large_fec: 255 flits held behind flit
+      replays 100 to 355. 100 is delivered, then              arrives at d = 0 while its number is held is a      100, 256 replayed after the retrain, 255
+      the copy of 101 arrives at d = 0 and is                 duplicate, dropped and counted in DUPLICATES, and   duplicates, flit 613 requested and
+      delivered, but only a delivery from the                 the held copy is delivered in the same flit cycle.  replayed, and small_fec with 63, 64 and
+      buffer left the held set, so 101 to 355 stay            Sections 13.6.2, 13.6.6 and 13.6.7                  63) and fec_lost_head_replay (large_fec
+      held. One lap (512 numbers) later a lost 613                                                                and small_fec), both passed
       is not seen as missing, because its entry is
       held. No run is requested, the stale flit is
       delivered in its place, and e can pass the
       transmitter's next number
-20    Large build, logical lane 40 (bytes 160 to    Medium    A score per logical lane replaces the count. A      Top test fec_stuck_lane (large, lane 40
-      163, payload slot 9) stuck at 0, with an                counted flit with a correction on the lane adds 8,  stuck at 0 with idle flits between data
-      idle flit in every second flit cycle. Idle              one without subtracts 1 down to 0, and a score at   flits), not yet built
+20    Large build, logical lane 40 (bytes 160 to    Medium    A score per logical lane replaces the count. A      Top test fec_stuck_lane (large_fec, seed
+      163, payload slot 9) stuck at 0, with an                counted flit with a correction on the lane adds 8,  1: lane 40 stuck at 0, retrain after 68
+      idle flit in every second flit cycle. Idle              one without subtracts 1 down to 0, and a score at   data flits and 28 idle flits), passed
       flits carry no payload, so nothing is                   LANE_CORRECTION_THRESHOLD (reset 256) reports one
       corrupted there and the consecutive count of            lane correction run. A dead lane is found whenever
       finding 15 clears. It runs 1, 0, 1, 0 and               more than one counted flit in 9 is corrected on
@@ -390,9 +392,9 @@ No.   Failing case                                  Severity  Fix               
       at 1e-5 per bit against about 5e-5 with a
       healthy lane. Short flits and zero bytes
       clear the count in the same way
-21    Top test fec_queue_full as first written,     Low       None in the rules. The test now loses 20 data       Top test fec_queue_full (NAKS_DROPPED
-      with more than 16 separate losses in one                flits in a row at e with a nak_timeout of 2 and a   above zero, no loss), not yet built
-      round trip and long replay timeouts, cannot             retrain_threshold of 0, so the NAK timer fills the
+21    Top test fec_queue_full as first written,     Low       None in the rules. The test now loses 20 data       Top test fec_queue_full (large_fec and
+      with more than 16 separate losses in one                flits in a row at e with a nak_timeout of 2 and a   small_fec: NAKS_DROPPED 23 and 24, no
+      round trip and long replay timeouts, cannot             retrain_threshold of 0, so the NAK timer fills the  loss, no retrain), passed
       raise NAKS_DROPPED. Each found run covers at            replay queue. Section 13.6.4 now says which runs
       least one lost flit and reaches the                     fill the queue
       transmitter no faster than the flits were
