@@ -102,20 +102,17 @@ The missing features and tests are listed below.
        unconnected, so the bad-flit run is checked at the top level only.
    * - Top-level register tests
      - The counter maxima (0xFFFF and 0xFFFFFFFF) are not reached.
-   * - Lint and elaboration of the FEC builds
-     - ``make lint`` and ``make elab`` run the FEC builds, and their targets
-       (``lint-large_fec``, ``lint-small_fec``, ``elab-large_fec`` and
-       ``elab-small_fec``) fail until the top level has the ``FEC``
-       parameter, because Verilator stops on a parameter that the design
-       lacks. slang alone accepts the unknown parameter without a message.
-       CI does not run these targets yet.
-   * - FEC mode
-     - FEC mode is specified in section 13 and not yet built. Its encoder
-       and decoder units exist with their unit testbench (section 12.5.2)
-       and their synthesis (section 11.5), but the top level does not
-       instantiate them, and there is no ``FEC`` parameter, no selective
-       replay RTL and no top-level test of FEC mode. The two units have no
-       mutant rows, formal proofs or layouts yet.
+   * - FEC mode closure
+     - FEC mode is built and its top-level tests pass (section 12.3.8), and
+       the steps below have not been made:
+
+       * ``make synth`` has not been run on the large FEC build.
+       * The layouts of ``snz_fec_enc`` and ``snz_fec_dec`` (``make pnr``)
+         have been started and have no result yet.
+       * The FEC link layers ``snz_link_tx_fec`` and ``snz_link_rx_fec`` have
+         no layout.
+       * No release that includes FEC mode has been named, and the BUILD
+         register of the FEC builds reads release 1.0 (section 13.10.2).
 
 10.4 Weaknesses
 ===============
@@ -217,7 +214,7 @@ The known weaknesses are listed below.
      - The change was reviewed from the datasheet alone (section 9.5).
    * - Design review, section 9.5 review tests
      - The review tests of section 9.5 were run in the small build before CI,
-       and CI found the deficit range failure of section 10.1 in the large
+       and CI found the deficit range failure described there in the large
        build.
    * - Credit error counts
      - Flits, returns and grants beyond the credits held are counted on the
@@ -286,8 +283,9 @@ The known weaknesses are listed below.
        needs every flit exactly three clocks after its covered bits (section
        13.9.1). Such a flit leaves up to three clocks into the retrain and the
        encoder adds one clock, which the lane drain of the retrain request step
-       covers. This was found by reading the encoder and has not been run at
-       the top level.
+       covers. This was found by reading the encoder. The top-level FEC tests
+       with a retrain under traffic pass, but none of them is known to place
+       a flit in the CRC stages at the start of a retrain.
    * - FEC transmit link layer, skipped numbers
      - Numbers of a queued run are skipped against the registered far
        acknowledge, so an acknowledge that arrives in the clock of the read is
