@@ -111,6 +111,8 @@ The missing features and tests are listed below.
          have been started and have no result yet.
        * The FEC link layers ``snz_link_tx_fec`` and ``snz_link_rx_fec`` have
          no layout.
+       * The seed regression (``make regress``) has not been run on the FEC
+         builds, whose top-level tests run with seeds 1 and 2 at most.
        * No release that includes FEC mode has been named, and the BUILD
          register of the FEC builds reads release 1.0 (section 13.10.2).
 
