@@ -22,7 +22,7 @@ Packets per CXS flit     4             2
 Slots per CXS flit       4             2
 Data lanes + spares      64 + 4        16 + 1
 Clocks per flit          1             4
-Retry buffer             128 flits     32 flits
+Retry buffer (FEC = 0)   128 flits     32 flits
 Receive pool per stream  1024 slots    512 slots
 Ingress queue per port   112 slots     80 slots
 =======================  ============  ============
@@ -32,7 +32,13 @@ inputs. Check bits are driven on every output whatever its value.
 
 The parameter ``FEC`` (default 0) builds FEC mode (section 13) into either
 build. The ports are the same with either value. The values that change with
-``FEC`` are given in section 13.2.
+``FEC``, the retry buffer among them, are given in section 13.2. Both
+adapters of a link must have the same ``FEC`` value. A FEC build whose far
+adapter has ``FEC = 0`` takes the link down on each HELLO from it in
+HANDSHAKE, counts each in MODE_MISMATCHES and LINK_DOWNS and raises the
+mode_mismatch interrupt (IRQ_STATUS bit 7), and neither adapter reaches
+ACTIVE (section 13.8). FEC builds add the registers and interrupt bits of
+section 13.10, and BUILD bit 1 reads 1 in them.
 
 2.2 Clocks and resets
 =====================
@@ -436,4 +442,5 @@ Lane input to CXS egress       12      Clock in which the last lane word of the 
 =============================  ======  ==========================================================
 
 A group that spans CXS flits is held until it is whole, which adds its own
-arrival time.
+arrival time. These figures hold for ``FEC = 0``, and FEC builds have the
+budget of section 13.11 (12 and 15 clocks).
