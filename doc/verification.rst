@@ -116,20 +116,20 @@ way through the PHY. Each request waits for the next flit of its kind:
 ``FLIT_ANY``, ``FLIT_DATA`` (a new data flit), ``FLIT_REPLAY``, ``FLIT_IDLE``
 or ``FLIT_NAK`` (NAK valid set). The requests are listed below.
 
-======================================  ==========================================================
-Request                                 Fault
-======================================  ==========================================================
-``lose_data(seq, send)``                Data flit ``seq`` (9 bits) made bad at its transmission
-                                        ``send``, 0 for the first
-``lose_next(kind, count)``              The next ``count`` flits of the kind made bad
-``lose_rate(ppm, data_only)``           Each flit, or each data flit, made bad with the given
-                                        probability in parts per million
-``symbol_error(cw, symbol, value,       ``value`` added to one symbol of codeword ``cw``, which
-kind)``                                 the far decoder must correct
-``two_symbols(cw, a, b, kind)``         Random nonzero errors in symbols ``a`` and ``b`` of
-                                        codeword ``cw``
-``lane_flit(lane, kind)``               Every bit of a logical lane inverted, in every beat
-======================================  ==========================================================
+==========================================  ==========================================================
+Request                                     Fault
+==========================================  ==========================================================
+``lose_data(seq, send)``                    Data flit ``seq`` (9 bits) made bad at its transmission
+                                            ``send``, 0 for the first
+``lose_next(kind, count)``                  The next ``count`` flits of the kind made bad
+``lose_rate(ppm, data_only)``               Each flit, or each data flit, made bad with the given
+                                            probability in parts per million
+``symbol_error(cw, symbol, value, kind)``   ``value`` added to one symbol of codeword ``cw``, which
+                                            the far decoder must correct
+``two_symbols(cw, a, b, kind)``             Random nonzero errors in symbols ``a`` and ``b`` of
+                                            codeword ``cw``
+``lane_flit(lane, kind)``                   Every bit of a logical lane inverted, in every beat
+==========================================  ==========================================================
 
 A bad flit carries two symbol errors in one codeword. The monitor checks
 every fault with the testbench's Reed-Solomon decoder before it places it,
@@ -163,8 +163,9 @@ Count                           Flits or symbols
 ==============================  ================================================================
 
 The tests below check the faults against the adapter. They are listed in
-``dv/tests/fec_infra_tests.txt``, and ``dv/tests/fec_reuse_tests.txt`` runs
-the released ``bringup`` in both FEC builds.
+``dv/tests/fec_infra_tests.txt`` and run with seed 1, and
+``dv/tests/fec_reuse_tests.txt`` runs the released ``bringup`` in both FEC
+builds with seed 1. Section 12.3.8 gives their results.
 
 ===================  ===============================================================  =====================
 Test                 Stimulus and purpose                                             Builds
@@ -226,9 +227,10 @@ Lane monitor, FEC builds   The CRC with bytes 232 to 239 taken as zero and the p
                            beyond the retry window, and acknowledges as in CRC mode modulo
                            512. Every replay is a flit sent within RETRY_DEPTH numbers, equal
                            to its first send, and not acknowledged in a flit that reached the
-                           far adapter more than 96 clocks earlier. Acknowledges still on
-                           their way when the transmitter stops for a retrain are not
-                           counted, because a retraining adapter may ignore them. Freed
+                           far adapter more than 96 clocks earlier. An acknowledge is not
+                           counted when it reaches a die whose own data stream has
+                           already broken for a retrain, because that die's receiver
+                           may be realigning and drop it. Freed
                            counts, pools and packets as in CRC mode.
 Upstream driver            Parity of CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT. No grant
                            without CXSACTIVEACK, at most 15 credits, CXSACTIVEACK not falling
@@ -268,7 +270,9 @@ of that stream that were lost.
 
 A test is selected with ``+TEST=name`` and seeded with ``+SEED=n``. The file
 ``dv/tests/top_tests.txt`` lists the builds and seeds that the test target
-runs. The tests are listed below.
+runs, and the other ``*_tests.txt`` lists in ``dv/tests`` name the tests of
+sections 12.1.1, 12.3.1 to 12.3.7 and 12.7 in the same way. The tests are
+listed below.
 
 ===============  ===================================================================  ============
 Test             Stimulus and purpose                                                 Builds
@@ -761,9 +765,10 @@ were then made by the same script with ``REUSE=1`` on the same build. The
 share windows of review_quantum_shares were then halved and gate_smoke was
 added, and these two tests were run again with seeds 1 to 10 in both builds
 (``scripts/run_regress.sh`` with the two test names, 40 runs, 40 passed).
-The RTL is that of the present tree in every run. The table below counts the
-runs of the present tests, the 40 later runs in place of the 20 earlier runs
-of review_quantum_shares.
+Every run used the RTL of one tree, which came before the Verible
+formatting of section 12.6.1 and before FEC mode was added. The table below
+counts the runs of the tests of that tree, the 40 later runs in place of the
+20 earlier runs of review_quantum_shares.
 
 =============  =====  ========  =====  ======  ======
 Build          Tests  Seeds     Runs   Passed  Failed
@@ -808,48 +813,231 @@ come from the rules of section 13 and from the testbench's own decoder, and
 the scoreboard checks every packet.
 
 =====================  ============================================================  ==============
-Test                   Stimulus and checks                                           Builds
+Test                   Stimulus and checks                                           Builds, seeds
 =====================  ============================================================  ==============
 fec_bringup            Registers read with the PHY held not ready, then training     large_fec,
-                       and traffic on every port. BUILD, LANE_CORRECTION_THRESHOLD   small_fec
-                       and every counter at their reset values, no counter of
+                       and traffic on every port. BUILD, LANE_CORRECTION_THRESHOLD   small_fec,
+                       and every counter at their reset values, no counter of        seeds 1 and 2
                        section 13.10.3 above zero on the clean link, IRQ_STATUS
                        link_up alone
 fec_symbol_sweep       One symbol error at a time each way, every codeword and       large_fec,
-                       symbol in a seed-shuffled order with random values. Each      small_fec
-                       raises CORRECTED_FLITS and CORRECTED_SYMBOLS of the lane of
+                       symbol in a seed-shuffled order with random values. Each      small_fec,
+                       raises CORRECTED_FLITS and CORRECTED_SYMBOLS of the lane of   seed 1
                        section 13.4.4 by one, no other counter moves, no replay
 fec_two_symbols        Two symbol errors in one codeword of 12 data flits each way.  large_fec,
-                       UNCORRECTABLE_FLITS and BAD_AFTER_CORRECTION as the           small_fec
-                       testbench's decoder gives, one run, NAK and replay flit per
+                       UNCORRECTABLE_FLITS and BAD_AFTER_CORRECTION as the           small_fec,
+                       testbench's decoder gives, one run, NAK and replay flit per   seeds 1 and 2
                        bad flit, no timer expiry, no retrain
 fec_losses_one_trip    Three data flits lost within 13 flit cycles, five times each  large_fec,
-                       way, ``retrain_threshold`` 3. Three runs, NAK runs and        small_fec
-                       replays each time, no retrain (finding 16)
+                       way, ``retrain_threshold`` 3. Three runs, NAK runs and        small_fec,
+                       replays each time, no retrain (finding 16)                    seeds 1 and 2
 fec_lost_nak           A lost data flit and the flit carrying its NAK run, three     large_fec,
-                       times. Recovery by the NAK timer or a replay timer expiry,    small_fec
-                       copies beyond the first dropped as duplicates, no retrain
+                       times. Recovery by the NAK timer or a replay timer expiry,    small_fec,
+                       copies beyond the first dropped as duplicates, no retrain     seeds 1 and 2
 fec_lost_replay        A lost data flit and its first replay, three times. As        large_fec,
-                       fec_lost_nak                                                  small_fec
+                       fec_lost_nak                                                  small_fec,
+                                                                                     seeds 1 and 2
 fec_lost_idle          Two idle flits lost each way, three times, under light        large_fec,
-                       traffic. CRC_ERRORS only, no run, NAK or replay               small_fec
+                       traffic. CRC_ERRORS only, no run, NAK or replay               small_fec,
+                                                                                     seeds 1 and 2
 fec_wrap               A run from 509 to 1 A->B and from 511 to 0 B->A, each one     large_fec,
-                       NAK run replayed whole. Then a loss at the window edge        small_fec
-                       ``e + RETRY_DEPTH - 1`` with the window full, ``e`` held
+                       NAK run replayed whole. Then a loss at the window edge        small_fec,
+                       ``e + RETRY_DEPTH - 1`` with the window full, ``e`` held      seeds 1 and 2
                        back by a lost flit and its lost replay
-fec_timer_behind       B->A flits lost for 400 flit cycles under saturation, with    large_fec
-                       ``replay_timeout`` 200. The timer replay, a whole window
+fec_timer_behind       B->A flits lost for 400 flit cycles under saturation, with    large_fec,
+                       ``replay_timeout`` 200. The timer replay, a whole window      seeds 1 and 2
                        behind ``e`` across 511, is counted as a duplicate alone
                        (finding 14)
 fec_lane_flit          Every bit of one logical lane inverted in one data flit,      large_fec,
-                       eight flits each way. Large: corrected, four symbols on that  small_fec
-                       lane. Small: uncorrectable and replayed
-fec_stuck_lane         Logical lane 40 A->B stuck at 0 under 13-slot data flits      large_fec
-                       with idle flits between them. One retrain on each die,
+                       eight flits each way. Large: corrected, four symbols on that  small_fec,
+                       lane. Small: uncorrectable and replayed                       seeds 1 and 2
+fec_stuck_lane         Logical lane 40 A->B stuck at 0 under 13-slot data flits      large_fec,
+                       with idle flits between them. One retrain on each die,        seed 1
                        LANE_CORRECTION_RUNS 1 and the interrupt on die B,
                        BAD_FLIT_RUNS unchanged, the spare mapped (findings 15
                        and 20)
 =====================  ============================================================  ==============
+
+12.3.7 FEC mode, backlog, resets, registers and targets
+-------------------------------------------------------
+
+The tests below cover the receive backlog, link down, core reset, the mode
+check, the registers of section 13.10 and targets F1 to F4. They are listed
+in ``dv/tests/fec2_tests.txt`` and run with seed 1. The backlog tests lose
+flit 100 first, as in the example of section 13.13, and a timer that a test
+holds off is set to 65,535 clocks. Counters are read over APB before and
+after each step and compared as in section 12.3.6, and the scoreboard checks
+every packet.
+
+=====================  ============================================================  ==============
+Test                   Stimulus and checks                                           Builds
+=====================  ============================================================  ==============
+fec_lost_head_replay   Die B's NAK timer held off. Flit 100 A->B lost at its first   large_fec,
+                       send, in its found-run replay and in its first two timer      small_fec
+                       replays, so the third replay timer expiry is the fourth head
+                       replay without progress and reaches the reset
+                       retrain_threshold of 4. After the retrain, flit 613 (number
+                       101 one lap on) lost at its first send. One retrain on each
+                       die, REPLAY_TIMEOUTS 3 on die A, SEQ_ERRORS 2 on die B, a
+                       NAK run for 613 and its replay on the lanes (finding 19)
+fec_backlog_replay     Both directions saturated, retrain_threshold 0 on both dies   large_fec,
+                       and nak_timeout 40 on die B, so die B asks for the lost head  small_fec
+                       again before its replay arrives. Flit 100 A->B lost, and
+                       once its replay is on the lanes, a later new data flit lost
+                       during the backlog drain. SEQ_ERRORS 2 and DUPLICATES above
+                       zero on die B, FLITS_REPLAYED at least 3 on die A, the
+                       second loss requested and replayed, no retrain, and no
+                       assertion of the receive replay buffer (finding 17)
+fec_retrain_backlog    Die A's replay timer and die B's NAK timer held off. Flit     large_fec,
+                       100 A->B lost at its first send and in its found-run replay,  small_fec
+                       data one way until the window is full (flits 100 to 99 +
+                       RETRY_DEPTH sent, the later ones held), then a retrain
+                       written to LINK_CTRL of die A. After the retrain, flit 613
+                       lost at its first send. Every unacknowledged flit replayed
+                       after the retrain, DUPLICATES of die B equal to the flits
+                       held, SEQ_ERRORS 2, REPLAYS 3 and FLITS_REPLAYED RETRY_DEPTH
+                       + 2 on die A, one retrain on each die, 613 requested and
+                       replayed (finding 19)
+fec_link_down_backlog  As fec_retrain_backlog up to the full window, then every      large_fec,
+                       lane of both directions stuck and a retrain written, so the   small_fec
+                       PRBS step finds more failing lanes than spares and the link
+                       goes down. The lanes then recover, and the new session runs
+                       past every number that was held. LINK_DOWNS up on both dies,
+                       DUPLICATES 0, so no held flit outlives the link down,
+                       SEQ_ERRORS 1 on die B, losses within the loss event, and the
+                       port counters checked as in section 12.2
+fec_queue_full         nak_timeout 2 on die B, die A's replay timer held off and     large_fec,
+                       retrain_threshold 0 on both dies. 20 consecutive data flits   small_fec
+                       A->B lost from flit 100, so the NAK timer requests the run
+                       faster than it is replayed. NAKS_DROPPED above zero on die
+                       A, no retrain, no loss (finding 21)
+fec_mode_mismatch      Die A a FEC build and die B a FEC = 0 build, from reset. On   large_mix,
+                       die A, MODE_MISMATCHES and LINK_DOWNS above zero, rising      small_mix
+                       between reads 3,000 clocks apart and within one of each
+                       other, and IRQ_STATUS with mode_mismatch and without
+                       link_up. Die B in HANDSHAKE with LINK_DOWNS 0 and IRQ_STATUS
+                       0. No PRBS run and no flit on either lanes (finding 18)
+fec_core_reset         Mixed traffic both ways, die A's replay timer and die B's     large_fec,
+                       NAK timer held off, and flit 100 A->B lost twice, so die B    small_fec
+                       holds a backlog. Core reset of die B for 200 clocks once
+                       half a window has been sent past flit 100, and BUILD of die
+                       B read in the first PCLK cycle after (PSLVERR, or the value
+                       of section 13.10.2). PRBS again on both lanes, each new
+                       session numbered from 0, LINK_DOWNS up on die A, losses
+                       within the loss event
+fec_registers          FEC builds, link held down: BUILD, LANE_CORRECTION_THRESHOLD  large_fec,
+                       and every new counter at reset, byte-strobe writes of the     small_fec,
+                       threshold, counters cleared by any write, IRQ_ENABLE bits 7   large, small
+                       and 28 implemented, PSLVERR at 0x04C, 0x14C, 0x600 and on a
+                       BUILD write. Link up: no counter above zero on the clean
+                       link. Three symbol errors in idle flits raise
+                       CORRECTED_FLITS by 3 and CORRECTED_SYMBOLS on the lanes of
+                       section 13.4.4. One lost data flit and one bad idle flit
+                       give CRC_ERRORS 2, UNCORRECTABLE_FLITS and
+                       BAD_AFTER_CORRECTION as the testbench's decoder gives, and
+                       SEQ_ERRORS, SELECTIVE_NAKS_SENT, SELECTIVE_NAKS_RECEIVED,
+                       REPLAYS and FLITS_REPLAYED 1, with NAKS_SENT and
+                       NAKS_RECEIVED 0. A threshold of 8 and one corrected flit
+                       give one lane correction run, one retrain and the
+                       lane_correction_run interrupt on o_irq, cleared by W1C.
+                       Builds large and small: PSLVERR at every new address before
+                       and after link up, BUILD and IRQ_ENABLE as in section 6
+fec_f1                 Target F1 as section 12.4 defines it, and the acknowledgment  large_fec,
+                       loop seen from the lanes                                      small_fec
+fec_f2                 Target F2 as section 12.4 defines it. At least one bit error  large_fec,
+                       placed each way, no loss                                      small_fec
+fec_f3                 Target F3 as section 12.4 defines it. At least one bad data   large_fec,
+                       flit each way, no loss                                        small_fec
+fec_f4                 Target F4 as section 12.4 defines it, with multi-flit groups  large_fec
+                       reported without a limit
+=====================  ============================================================  ==============
+
+12.3.8 FEC mode results
+-----------------------
+
+The FEC tests of sections 12.1.1, 12.3.6 and 12.3.7 were run on the present
+tree by ``scripts/run_top.sh``, the script of ``make top-large_fec``, ``make
+top-small_fec``, ``make top-large_mix`` and ``make top-small_mix``, with
+``JOBS=2``. fec_registers was also run alone in the ``large`` and ``small``
+builds. Every run passed: 34 in ``large_fec``, 30 in ``small_fec``, one in
+each mix build and one in each ``FEC = 0`` build. The table gives the figures
+that the runs print on their ``MEASURE`` and ``TARGET`` lines, A->B first
+where a figure is given for each direction. A test listed as passed prints
+no figure.
+
+An earlier run of the same lists failed fec_stuck_lane with "replayed flit
+434 was acknowledged (444) more than 96 clocks before". The fault was in the
+lane monitor, which settled acknowledges that reached a die after its own
+data stream had broken for the retrain, while its receiver was realigning
+and dropped them. The monitor now leaves them out (section 12.2), and every
+other result of that run equals the one below.
+
+=====================  ==========================================  ==========================================
+Test                   Large                                       Small
+=====================  ==========================================  ==========================================
+bringup                Passed                                      Passed
+fec_fault_smoke        4 corrected flits, 2 uncorrectable, 1 bad   3 corrected flits, 3 uncorrectable, 1 bad
+                       after correction and 2 replay flits each    after correction and 3 replay flits each
+                       way                                         way
+fec_ber_smoke          30 and 33 bit errors in 1,792 clocks        4 and 4 bit errors against 9.7 expected, 3
+                       against 39.0 expected, 26 and 31 corrected  and 4 corrected symbols
+                       symbols
+fec_bringup            Passed, seeds 1 and 2                       Passed, seeds 1 and 2
+fec_symbol_sweep       Passed                                      Passed
+fec_two_symbols        12 bad data flits and 12 flits replayed     As in the large build
+                       each way, of the bad flits 11 and 9
+                       uncorrectable (seed 1), 11 and 8 (seed 2),
+                       the others bad after correction
+fec_losses_one_trip    Passed, seeds 1 and 2                       Passed, seeds 1 and 2
+fec_lost_nak           2 flits replayed, 1 replay timer expiry     As in the large build
+                       and 2 NAK runs from die B in each of the 3
+                       rounds, seeds 1 and 2
+fec_lost_replay        3 flits replayed, 1 replay timer expiry     As in the large build
+                       and 2 NAK runs from die B in each of the 3
+                       rounds, seeds 1 and 2
+fec_lost_idle          Passed, seeds 1 and 2                       Passed, seeds 1 and 2
+fec_wrap               Window edge at 347, 1,563 idle flits at a   Window edge at 471, 386 idle flits at a
+                       full window, 4 flits replayed, seeds 1 and  full window, 4 flits replayed, seeds 1 and
+                       2                                           2
+fec_timer_behind       1 replay timer expiry, 1 flit replayed, at  Not run
+                       most 256 behind the far expected number,
+                       seeds 1 and 2
+fec_lane_flit          Passed, seeds 1 and 2                       Passed, seeds 1 and 2
+fec_stuck_lane         Retrain after 68 data flits (884 slots)     Not run
+                       and 28 idle flits with the lane stuck
+fec_lost_head_replay   REPLAY_TIMEOUTS 3, RETRAINS 1 and           REPLAY_TIMEOUTS 3, RETRAINS 1 and
+                       FLITS_REPLAYED 66 on die A, DUPLICATES 61   FLITS_REPLAYED 21 on die A, DUPLICATES 16
+                       on die B                                    on die B
+fec_backlog_replay     2 data flits made bad, 5 replay flits,      As in the large build
+                       DUPLICATES 3 on die B
+fec_retrain_backlog    255 flits held behind flit 100, 256         63 flits held, 64 replayed after the
+                       replayed after the retrain, DUPLICATES      retrain, DUPLICATES 63, FLITS_REPLAYED 66
+                       255, FLITS_REPLAYED 258
+fec_link_down_backlog  255 flits held at the link down, 953        63 flits held, 258 packets A->B lost and 1
+                       packets A->B lost in the loss event, none   closed with ENDERROR, none B->A,
+                       B->A, DUPLICATES 0                          DUPLICATES 0
+fec_queue_full         20 data flits made bad, 156 replay flits,   20 data flits made bad, 55 replay flits,
+                       NAKS_DROPPED 23                             NAKS_DROPPED 24
+fec_mode_mismatch      large_mix: MODE_MISMATCHES 44 then 90 and   small_mix: MODE_MISMATCHES 44 then 90 and
+                       LINK_DOWNS 45 then 90 on die A, 3,000       LINK_DOWNS 45 then 90
+                       clocks apart
+fec_core_reset         130 flits held at the reset, 262 packets    32 flits held, 79 packets A->B and 13 B->A
+                       A->B and 26 B->A lost in the loss event,    lost, new sessions from 0
+                       new sessions from 0
+fec_registers          Passed in large_fec and in large            Passed in small_fec and in small
+fec_f1                 81.25% and 81.25% of raw lane bandwidth,    81.25% and 81.25%, no idle flit, loop 125
+                       no idle flit, acknowledgment loop seen      clocks
+                       from the lanes 119 clocks
+fec_f2                 99.54% and 99.54% of the error-free         99.75% and 99.75%, with 329 and 327 bit
+                       0.8125, with 639 bit errors each way        errors
+fec_f3                 98.37% and 98.03% of the error-free         98.81% and 97.39%, 1.000 and 1.040 (18 and
+                       0.8125, 1.000 and 0.977 data flits          25 bad)
+                       replayed per bad data flit (34 and 43 bad)
+fec_f4                 11 clocks ingress to lane output and 14     Not run
+                       lane input to egress (one-flit groups,
+                       every sample), 14 and 14 for multi-flit
+                       groups
+=====================  ==========================================  ==========================================
 
 12.4 Measurements
 =================
@@ -876,6 +1064,21 @@ figures are defined as follows:
   lane input time is that clock plus the PHY delay of the slowest used lane,
   and the egress time is the clock in which the egress monitor samples the
   first CXS flit. Multi-flit groups are reported without a limit.
+* Target F1 of FEC mode (section 13.12) is measured like the goodput of
+  target 1 with 64-byte packets in a FEC build, and it must be at least
+  0.805. The payload slot fill is printed over 13 slots per flit cycle.
+* Target F2 is measured like target 2 in a FEC build, with random bit errors
+  at 1e-5 per bit on every lane in both directions from the PHY (section
+  12.1.1). The second window must carry at least 0.95 of the first. The
+  error-free window of the same run stands for the F1 figure.
+* Target F3 is measured in the same way with every flit, data or idle, made
+  bad by the lane monitor with a probability of 1e-3 in both directions. The
+  second window must carry at least 0.80 of the first, and the replay flits
+  on the lanes in that window, divided by the data flits made bad in it,
+  must be at most 1.5.
+* Target F4 is measured like target 3 in the large FEC build, with packets
+  of 64 and 16 bytes. It must be at most 12 clocks from ingress to lane
+  output and at most 15 clocks from lane input to egress.
 * The acknowledgment loop seen from the lanes runs from the first beat of a
   data flit to the clock in which the first acknowledge of it reaches this
   adapter's lane input. It leaves out the retry buffer write and the receive
@@ -890,9 +1093,11 @@ figures are defined as follows:
 12.5 Running
 ============
 
-The tests run through ``scripts/run_top.sh``, which builds once per build
-and runs every entry of ``dv/tests/top_tests.txt``. The testbench is built once per build in its own folder, from the RTL file
-list and ``dv/tb/files.f``:
+The tests run through ``scripts/run_top.sh`` (``make top-<build>`` for one
+build of section 12.1.1), which builds once per build and runs every entry of
+the lists ``dv/tests/*_tests.txt`` that names the build. The testbench is
+built once per build in its own folder, from the RTL file list and
+``dv/tb/files.f``:
 
 .. code-block:: sh
 
@@ -1269,12 +1474,12 @@ the first held number, and duplicates not counted.
 ``.ci/run`` installs zlib if it is missing, checks for Verilator 5.052,
 slang, Yosys and ``verible-verilog-format``, and then runs ``make -k
 -j$JOBS`` on lint, elaboration, the unit tests with the testbench self-test,
-the top-level tests of both builds and the proofs, followed by ``make
-mutants`` and ``make coverage-report COV_DIR=build``. It sets ``COVERAGE=1``,
-so the unit and top-level testbenches are built instrumented once and the
-coverage report is read from the data files of the same test runs. The
-top-level mutants start from these builds and are instrumented too.
-``JOBS`` defaults to the number of cores and is passed down to every script.
+the top-level tests of the six builds of section 12.1.1 and the proofs,
+followed by ``make mutants`` and ``make coverage-report COV_DIR=build``. It
+sets ``COVERAGE=1``, so the unit and top-level testbenches are built
+instrumented once and the coverage report is read from the data files of the
+same test runs. The top-level mutants start from these builds and are
+instrumented too. ``JOBS`` defaults to the number of cores and is passed down to every script.
 Each step uses it as follows:
 
 =========================  ==================================================================
@@ -1308,8 +1513,8 @@ Step                       Parallel work
 The FEC builds are linted and elaborated by ``lint-large_fec``,
 ``lint-small_fec``, ``elab-large_fec`` and ``elab-small_fec``, which pass
 ``FEC=1`` to the top level (``-GFEC=1`` to Verilator, ``-G FEC=1`` to slang
-and ``FEC=1`` to ``syn/elab.tcl``). CI names the targets of the released
-builds, so it does not run them.
+and ``FEC=1`` to ``syn/elab.tcl``). ``make lint`` and ``make elab`` include
+them, so CI runs them.
 
 The elaboration checks were shown to fail on planted faults in a scratch
 copy of the RTL of the small build: a latch (``always_latch``), a loop inside

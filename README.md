@@ -38,21 +38,31 @@ before its Verible formatting, which changed whitespace and line breaks only
 (section 12.6.1 of the datasheet).
 
 FEC mode, a link layer with Reed-Solomon correction and selective replay for
-longer reach, is specified in section 13 of the datasheet. It is not built,
-and no build of this repository has it. Its encoder and decoder units are in
-`rtl/fec` with their unit testbench, but the top level does not instantiate
-them.
+longer reach, is built into either build by the top parameter `FEC` (section
+13 of the datasheet). A build with `FEC = 0`, the default, is the released
+adapter. Yosys gives both such builds the same cell count per cell type as
+the released RTL, which is a structural comparison and not a formal
+equivalence proof. The testbench runs FEC mode in `large_fec` and
+`small_fec`, with FEC on both dies, and in `large_mix` and `small_mix`, with
+FEC on die A against a `FEC = 0` die B. `make top-large_fec`, `make
+top-small_fec`, `make top-large_mix` and `make top-small_mix` run their
+top-level tests, which `make test` includes, and they pass. Synthesis of the
+large FEC build and the layouts of the FEC units have no results yet
+(section 10.3 of the datasheet).
 
 ## Builds
 
-| Build | Streams | CXS data | Lanes   | Clocks per flit | Retry buffer | Receive pool per stream |
-|-------|---------|----------|---------|-----------------|--------------|-------------------------|
-| Large | 4       | 512 bits | 64 + 4  | 1               | 128 flits    | 1024 slots              |
-| Small | 2       | 256 bits | 16 + 1  | 4               | 32 flits     | 512 slots               |
+| Build     | Streams | CXS data | Lanes   | Clocks per flit | Payload slots | Retry buffer | Receive replay buffer | Receive pool per stream |
+|-----------|---------|----------|---------|-----------------|---------------|--------------|-----------------------|-------------------------|
+| Large     | 4       | 512 bits | 64 + 4  | 1               | 14            | 128 flits    | none                  | 1024 slots              |
+| Small     | 2       | 256 bits | 16 + 1  | 4               | 14            | 32 flits     | none                  | 512 slots               |
+| Large FEC | 4       | 512 bits | 64 + 4  | 1               | 13            | 256 flits    | 256 flits             | 1024 slots              |
+| Small FEC | 2       | 256 bits | 16 + 1  | 4               | 13            | 64 flits     | 64 flits              | 512 slots               |
 
-The top level is `snz_d2d_top`, and its parameter `SMALL` selects the build.
-One clock (`i_clk`, 600 MHz target) runs the CXS ports, the adapter and the
-PHY lane interface, and the APB4 port has its own clock.
+The top level is `snz_d2d_top`. Its parameter `SMALL` selects the build, and
+`FEC` (default 0) adds FEC mode. One clock (`i_clk`, 600 MHz target) runs
+the CXS ports, the adapter and the PHY lane interface, and the APB4 port has
+its own clock.
 
 ## Features
 
@@ -71,6 +81,11 @@ PHY lane interface, and the APB4 port has its own clock.
 - Link health on an idle or busy link: a run of CRC-bad flits, idle flits
   included, at a register threshold starts a retrain, which maps failing
   lanes to spares or takes the link down.
+- FEC mode (`FEC = 1`): Reed-Solomon RS(64,62) over GF(2^8) in four
+  interleaved codewords per flit, each corrected in one byte, selective
+  replay of lost flits with sequence numbers modulo 512 and a receive replay
+  buffer in two-port register-file macros, a correction score per lane that
+  retrains on a dead lane, and a mode check in the sideband handshake.
 
 ## Repository
 
@@ -92,11 +107,12 @@ one per core (`make test JOBS=2`).
 |--------|----------|
 | `make lint` | Verible format check of every RTL file with `rtl/lint/verible_format.flags`, then Verilator `-Wall` and slang on both builds and both FEC builds (`lint-large_fec`, `lint-small_fec`), waivers in `rtl/lint/waivers.vlt` |
 | `make elab` | Yosys elaboration of both builds and both FEC builds (`elab-large_fec`, `elab-small_fec`), module by module: no latch, no multiple or missing driver, no loop; Verilator finds loops across modules |
-| `make test` | Unit tests, the testbench self-test and top-level tests of both builds, with the summary line |
+| `make test` | Unit tests, the testbench self-test and top-level tests of the six testbench builds (`large`, `small`, `large_fec`, `small_fec`, `large_mix`, `small_mix`), with the summary line |
 | `make mutants` | The mutant table, each fault on a copy against its test |
 | `make formal` | SymbiYosys proofs of the credit, window, order and buffer invariants |
 | `make coverage` | Every test of `make test` on instrumented builds in `build/coverage`, then `make coverage-report`: RTL line and branch figures and the cover points, exclusions in `dv/coverage/exclusions.txt`. CI runs its tests instrumented and calls `make coverage-report COV_DIR=build` |
 | `make regress` | Every top-level test with seeds 1 to 10 on both builds |
+| `make top-<build>` | The top-level tests of one testbench build, for example `make top-large_fec` |
 | `make model` | Rumur runs of the three protocol models and their planted faults |
 | `make synth-unit UNIT=<module>` | One unit through synthesis and slow-corner timing on ASAP7 |
 | `make synth` | The large build through synthesis and timing |
@@ -135,7 +151,23 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 The two directions of the link are measured separately, and the figures
 with two values give both. All figures use an acknowledgment round trip of
 128 clocks. The regression ran every top-level test with seeds 1 to 10 in
-both builds on the present RTL (section 12.3.5 of the datasheet).
+both builds on the RTL before its Verible formatting and before FEC mode was
+added (section 12.3.5 of the datasheet).
+
+The targets of FEC mode (section 13.12 of the datasheet) were measured on
+the present RTL by the make targets named below. The error-free window of
+F2 and F3 is measured in the same run, and it carried 81.25 % in every run.
+
+| Figure | Required | Large FEC | Small FEC | Measured by |
+|--------|----------|-----------|-----------|-------------|
+| F1 Goodput, every port saturated with 64-byte packets, no errors | at least 80.5 % of raw lane bandwidth | 81.25 %, 81.25 % | 81.25 %, 81.25 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f1`) |
+| F2 Goodput with random bit errors at 1e-5 per bit on every lane, as a share of the error-free figure, nothing lost | at least 95 % | 99.54 %, 99.54 % | 99.75 %, 99.75 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f2`) |
+| F3 Goodput at a flit error rate of 1e-3, as a share of the error-free figure, nothing lost | at least 80 % | 98.37 %, 98.03 % | 98.81 %, 97.39 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f3`) |
+| F3 Data flits replayed per bad data flit | at most 1.5 | 1.000, 0.977 | 1.000, 1.040 | `make top-large_fec`, `make top-small_fec` (top test `fec_f3`) |
+| F4 CXS ingress to lane output, idle link | at most 12 clocks | 11 | not specified | `make top-large_fec` (top test `fec_f4`) |
+| F4 Lane input to CXS egress, idle link | at most 15 clocks | 14 | not specified | `make top-large_fec` (top test `fec_f4`) |
+| Top-level runs of the FEC tests: made, passed, failed | every run passes | 34, 34, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 30, 30, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix` |
+| Clock of every unit in FEC mode, the FEC units laid out whole | 600 MHz | not yet measured, because `make synth` of the large FEC build and the layouts have no results (section 10.3) | | `make synth`, `make pnr` |
 
 Synthesis and timing are run before placement at the slow corner. Each unit
 output must leave from a register, which the unit runs check with a 250 ps
