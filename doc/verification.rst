@@ -1454,9 +1454,9 @@ The large build passed all five seeds, each with 1,026 checks and about 5.6
 million monitor comparisons. The small build failed all five seeds in an
 earlier run, because its transmitter replayed numbers acknowledged three
 clocks before the tick of the flit cycle, which section 13.6.4 requires it to
-skip. After the fix of ``snz_link_tx_fec``, ``make unit-link_fec-small`` on
-the present tree passed all five seeds, each with 1,029 checks and 3.07 to
-3.19 million monitor comparisons.
+skip. After the fix in the FEC transmit link layer, ``make
+unit-link_fec-small`` on the present tree passed all five seeds, each with
+1,029 checks and 3.07 to 3.19 million monitor comparisons.
 
 The checks were themselves checked against a behavioural stand-in of the two
 link layers, ``dv/unit/link_fec/standin``, which is not part of the product.
