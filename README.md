@@ -167,7 +167,7 @@ F2 and F3 is measured in the same run, and it carried 81.25 % in every run.
 | F4 CXS ingress to lane output, idle link | at most 12 clocks | 11 | not specified | `make top-large_fec` (top test `fec_f4`) |
 | F4 Lane input to CXS egress, idle link | at most 15 clocks | 14 | not specified | `make top-large_fec` (top test `fec_f4`) |
 | Top-level runs of the FEC tests: made, passed, failed | every run passes | 34, 34, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 30, 30, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix` |
-| Clock of every unit in FEC mode, the FEC units laid out whole | 600 MHz | not yet measured, because `make synth` of the large FEC build and the layouts have no results (section 10.3) | | `make synth`, `make pnr` |
+| Clock of every unit in FEC mode, the FEC units laid out whole | 600 MHz | not yet shown, because `make synth` of the large FEC build and the layouts of the FEC units have no results (section 10.3) | | `make synth`, `make pnr` |
 
 Synthesis and timing are run before placement at the slow corner. Each unit
 output must leave from a register, which the unit runs check with a 250 ps
