@@ -938,7 +938,8 @@ Expected   Packets of 10 to 20 delivered once each and in order, the ten replaye
 -------------------------------------
 
 The tests below come from the cover points of the selective replay model. They
-are written for the top-level testbench with two FEC builds back to back.
+run in the FEC link layer unit testbench (``dv/unit/link_fec``, section 12.5.4),
+which connects the two FEC link layers back to back.
 
 .. list-table::
    :header-rows: 1

@@ -277,8 +277,8 @@ lower. The run time is the wall time of synthesis and timing together on an
 run times are not comparable between rows.
 
 The table lists the runs of the present RTL of each unit. The FEC encoder
-and decoder are units of FEC mode (section 13), which the top level does not
-instantiate yet. The encoder has no build parameter. Both meet 600 MHz with
+and decoder are units of FEC mode (section 13), which the top level
+instantiates in FEC builds only. The encoder has no build parameter. Both meet 600 MHz with
 their registered outputs against the 250 ps unit budget as their worst
 paths. The small decoder differs only in its lane output.
 One row is of older RTL: the small link manager run was made before its transmit retrain

@@ -5,8 +5,8 @@
 In FEC builds (``FEC = 1``) the top level replaces ``snz_link_tx`` and
 ``snz_link_rx`` with the units below and places the two FEC codec units
 between them and the lane unit. The rules they follow are those of section
-13. The released link layers are not changed, so a build with ``FEC = 0``
-has the netlist of the released adapter.
+13. The released link layers are not changed. Section 13.2 gives the
+comparison of a ``FEC = 0`` build with the released adapter.
 
 ==========================  ======================================================
 Module                      Content
