@@ -150,11 +150,6 @@ if {[llength $unit_outputs] > 0} {
 # a NAK blocks the take of its own clock so that the one-port buffer can read.
 # The transmit link layer of FEC mode keeps the same payload ready.
 #
-# Covered bits from the FEC transmit link layer into the encoder. The idle
-# flit payload is cleared behind the header register, as in snz_link_tx,
-# because the take is known too late to drive the whole flit width, and the
-# encoder's first stage has the rest of the clock.
-#
 # NAK take from the FEC transmit link layer into the receive link layer. The
 # head run leaves the NAK send queue in the clock its header takes it, so the
 # flit of the next clock carries the next run.
@@ -164,8 +159,6 @@ set unit_exceptions {
   snz_link_tx      o_pay_ready       out  667
   snz_link_tx_fec  o_pay_ready       out  667
   snz_packer       i_pay_ready       in   667
-  snz_link_tx_fec  o_cover           out  350
-  snz_fec_enc      i_cover           in   350
   snz_link_tx_fec  o_nak_take        out  500
   snz_link_rx_fec  i_nak_take        in   500
 }

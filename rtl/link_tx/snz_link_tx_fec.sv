@@ -166,7 +166,7 @@ module snz_link_tx_fec
 
   // Header stage
   logic                      hdr_valid_r;
-  logic                      hdr_data_r;
+  logic                      hdr_data;
   logic [CRC_COVER_W-1:0]    hdr_flit_r;
   logic [CRC_COVER_W-1:0]    hdr_cover;
 
@@ -422,7 +422,7 @@ module snz_link_tx_fec
   assign o_nak_take  = send && i_nak_valid;
 
   // The offered payload is loaded whether or not it is taken, and an idle
-  // flit has it cleared in the header stage
+  // flit has it cleared as the header stage loads
   assign seq_nxt = send_replay ? loaded_seq_r : next_seq_r;
 
   always_comb begin
@@ -460,21 +460,22 @@ module snz_link_tx_fec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hdr_valid_r <= 1'b0;
-      hdr_data_r  <= 1'b0;
     end else begin
       hdr_valid_r <= send;
-      hdr_data_r  <= send_replay || take;
     end
   end
+
+  // Idle flit payload cleared on the load, so that o_cover leaves from the
+  // register. The take reaches the payload bits late in the clock.
+  assign hdr_data = send_replay || take;
 
   always_ff @(posedge i_clk) begin
     if (send) begin
-      hdr_flit_r <= flit_crc_cover(flit_nxt);
+      hdr_flit_r <= flit_crc_cover(flit_nxt) & ~(hdr_data ? '0 : PAYLOAD_COVER);
     end
   end
 
-  // Idle flit payload cleared
-  assign hdr_cover = hdr_data_r ? hdr_flit_r : (hdr_flit_r & ~PAYLOAD_COVER);
+  assign hdr_cover = hdr_flit_r;
 
   assign o_cover_valid = hdr_valid_r;
   assign o_cover       = hdr_cover;
