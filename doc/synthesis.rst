@@ -198,7 +198,16 @@ Output                  Units                    Valid   Reason
                                                          clock so that the one-port retry buffer can read. The terms
                                                          that need no acknowledge are registered, so only compares of
                                                          the acknowledge against the registered window bounds and a
-                                                         few gates lie behind it.
+                                                         few gates lie behind it. ``snz_link_tx_fec`` forms its ready
+                                                         in the same way and has the same budget.
+``o_nak_take``          link_tx_fec to           500 ps  The take pops the head run of the receive layer's NAK send
+                        link_rx_fec                      queue in the clock in which the transmit header carries it, so
+                                                         the flit of the next clock carries the next run. The large
+                                                         build sends a flit in every clock, so a registered take would
+                                                         send the head run twice. The take is the tick and the link
+                                                         state combined with the registered queue valid
+                                                         (``o_nak_valid``), and in the receive layer it reaches only the
+                                                         queue registers.
 ======================  =======================  ======  ================================================================
 
 The top level keeps only the chip boundary budgets, and its unit boundaries are
@@ -225,9 +234,10 @@ are timed by the layout flow after clock tree synthesis. This setting is in
 11.4 Unit boundary audit
 ========================
 
-The outputs of the eight units were read in the RTL against the rule of
-section 11.3.2. The outputs that do not leave from a register are listed
-below. Every other output of every unit is a register output.
+The outputs of the eight units and of the four FEC units were read in the
+RTL against the rule of section 11.3.2. The outputs that do not leave from a
+register are listed below. Every other output of every unit is a register
+output.
 
 =================  =============================================  ================================================
 Unit               Output                                         State
@@ -251,6 +261,13 @@ Unit               Output                                         State
 ``link_mgr``       ``o_tx_mode``, ``o_rx_mode``                   Registered from the next state and step.
 ``link_mgr``       ``o_prdata``, ``o_pslverr``                    Loaded into their registers when the access
                                                                   ends.
+``link_tx_fec``    ``o_pay_ready``, ``o_nak_take``                Listed exceptions (section 11.3.2).
+                                                                  ``o_cover`` leaves the header register, which
+                                                                  clears the payload of an idle flit as it loads.
+``link_rx_fec``    None                                           ``o_nak_valid`` and ``o_nak`` are the queue
+                                                                  valid register and the head entry.
+``fec_enc``        None
+``fec_dec``        None
 =================  =============================================  ================================================
 
 Each of these outputs keeps its former timing, because it is computed from

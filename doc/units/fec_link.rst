@@ -104,16 +104,19 @@ clock after a read, so it does not depend on the hold.
 7.7.4 Timing budgets
 ====================
 
-Three signals between the FEC units are not registered at the sending unit.
+Two signals between the FEC units are not registered at the sending unit.
 Their budgets in ``syn/constraint.sdc`` are given below, in picoseconds after
-the clock edge.
+the clock edge, and section 11.3.2 gives their reasons.
 
 =================================  ======  ==========================================
 Signal                             Budget  Reason
 =================================  ======  ==========================================
 ``snz_link_tx_fec.o_pay_ready``    667     As ``snz_link_tx`` (section 11)
-``snz_link_tx_fec.o_cover``        350     Idle flit payload cleared behind the header
-                                           register, as in ``snz_link_tx``
 ``snz_link_tx_fec.o_nak_take``     500     The head run leaves the NAK send queue in
                                            the clock its header takes it
 =================================  ======  ==========================================
+
+The covered bits (``o_cover``) leave the header register. An idle flit has
+its payload cleared as the register loads, so the late take reaches the
+D inputs of the payload bits and no gate lies between the register and the
+encoder.
