@@ -10,9 +10,22 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-No test of ``make test`` fails, and ``dv/tests/known_failures.txt`` lists
-none. A test that fails is listed there and here, one row for each failing
-seed, with its reason.
+The tests below fail. Each is listed in ``dv/tests/known_failures.txt``,
+one row here for each failing seed, with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - fec_stuck_lane, large_fec, seed 1
+     - After physical lane 40 from A to B is stuck at 0 and the link retrains,
+       die A replays flits 434 and onwards, which die B had acknowledged
+       (444) more than 96 clocks before, and the testbench counts 11 such
+       replays. Its other 1,894,407 checks pass. The test fails in the same
+       way on the RTL before the change to the FEC transmit header register
+       (section 11.5). The cause is not yet diagnosed.
 
 10.2 Targets and sign-off
 =========================
