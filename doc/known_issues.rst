@@ -265,6 +265,13 @@ The known weaknesses are listed below.
      - make synth maps each unit with its own ports as the boundary and links
        the unit netlists, so no logic is optimized across units and the nets
        between units have no buffer tree before placement (section 11.6).
+   * - Unit port budgets in mapping
+     - ABC maps each unit against the clock period alone, without the input
+       and output delays of syn/constraint.sdc, so a combinational path
+       between two ports is not mapped for its budget. Its slack moves with
+       unrelated changes. In the small build, o_pay_ready of snz_link_tx_fec
+       went from +63.7 ps to -38.7 ps when only the load enable of the header
+       register was changed (section 11.5).
    * - Full-size synthesis, run conditions
      - The unit netlists of the large-build result were made on a machine
        shared with test builds, the packer netlist from RTL that differed from

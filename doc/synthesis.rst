@@ -26,6 +26,9 @@ Target                                 Action
                                        and time the whole build at the slow corner
 ``make synth-small``                   Synthesize and time ``snz_d2d_top`` in the small build
                                        (``SMALL = 1``) as one design
+``make synth-ports UNIT=<module>       Time the database of the last ``make synth-unit`` run of
+PORTS=<names>``                        the module again and report the worst path to each named
+                                       output and from each named input
 =====================================  ===========================================================
 
 The variables below can be set on the command line. ``UNIT_PARAMS`` applies to
@@ -36,6 +39,8 @@ Variable               Default                 Use
 =====================  ======================  ==========================================================
 ``UNIT_PARAMS``        empty                   Top parameters as name and value pairs, for example
                                                ``"RETRY_DEPTH 32"``
+``PORTS``              empty                   Port names for ``synth-ports``, for example
+                                               ``"o_pay_ready o_nak_take"``
 ``SNZ_STA_KINDS``      1                       0 leaves out the worst path of each kind, which
                                                searches the netlist once per kind
 ``SYN_JOBS``           8                       Units synthesized at a time by ``make synth``
@@ -57,6 +62,8 @@ File               Contents
                    register-to-register paths, area and cell usage
 ``synth.log``      Flow log of synthesis
 ``sta.log``        Log of the timing run
+``ports.txt``      Worst path through each port named to ``make synth-ports``, with
+                   the full paths in ``ports.rpt``
 =================  ====================================================================
 
 A run fails, and the target stops with ``FAIL``, when synthesis or timing
@@ -286,15 +293,19 @@ lower. The run time is the wall time of synthesis and timing together on an
 8-core machine that was shared with other jobs at a load average near 100, so
 run times are not comparable between rows.
 
-The table lists the runs of the present RTL of each unit. The FEC encoder
-and decoder are units of FEC mode (section 13), which the top level does not
-instantiate yet. The encoder has no build parameter. Both meet 600 MHz with
-their registered outputs against the 250 ps unit budget as their worst
-paths. The small decoder differs only in its lane output.
-One row is of older RTL: the small link manager run was made before its transmit retrain
-output was added. The
-small build's parameters were given with ``UNIT_PARAMS``, for example
-``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"`` for the egress. The flat
+The table lists the runs of the present RTL of each unit. The encoder, the
+decoder, the FEC link layers and the packer rows with ``SLOT_LIMIT 13`` are
+the units of FEC mode (section 13), with the parameters that the top level
+gives them when ``FEC`` is 1: a retry depth of 256 (large) or 64 (small) in
+both link layers and a slot limit of 13 in the packer. These rows were run
+one at a time beside a layout run, at a load average near 18. The encoder
+has no build parameter, and the decoder's ``SMALL`` changes only its lane
+output. The encoder and the decoder meet 600 MHz with their registered
+outputs against the 250 ps unit budget as their worst paths. One row is of
+older RTL: the small link manager run was made before its transmit retrain
+output was added. The small build's parameters were given with
+``UNIT_PARAMS``, for example ``UNIT_PARAMS="CXS_DATA_W 256 CXS_CNTL_W 14"``
+for the egress. The flat
 egress row was run by hand with the flow call of ``make synth-unit`` and
 ``SYNTH_HIERARCHICAL=0``, into its own folder, because no target runs a unit
 flat. The flat and the hierarchical flow run different Yosys passes before
@@ -340,11 +351,26 @@ Module               Build  Target                                      Worst   
 ``snz_link_mgr``     Small  ``make synth-unit UNIT=snz_link_mgr``          122.9         0.0     9,101    1,556    1294.0       0    248
                             ``UNIT_PARAMS="NUM_PORTS 2 PHYS_LANES
                             17 SPARE_LANES 1 POOL_SLOTS 512 SMALL 1"``
-``snz_fec_enc``      Both   ``make synth-unit UNIT=snz_fec_enc``           150.7         0.0    12,072    2,243    2041.0       0    145
-``snz_fec_dec``      Large  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,861    4,066    4139.4       0    217
+``snz_fec_enc``      Both   ``make synth-unit UNIT=snz_fec_enc``           150.7         0.0    12,072    2,243    2041.0       0    150
+``snz_fec_dec``      Large  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,861    4,066    4139.4       0    185
                             ``UNIT_PARAMS="SMALL 0"``
-``snz_fec_dec``      Small  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,854    4,066    4116.4       0    180
+``snz_fec_dec``      Small  ``make synth-unit UNIT=snz_fec_dec``           128.0         0.0    27,854    4,066    4116.4       0    215
                             ``UNIT_PARAMS="SMALL 1"``
+``snz_link_tx_fec``  Large  ``make synth-unit UNIT=snz_link_tx_fec``        60.2         0.0    44,321    8,347   29857.9       8    146
+                            ``UNIT_PARAMS="RETRY_DEPTH 256"``
+``snz_link_tx_fec``  Small  ``make synth-unit UNIT=snz_link_tx_fec``        52.8         0.0    43,905    8,347   19921.3       8    143
+                            ``UNIT_PARAMS="RETRY_DEPTH 64"``
+``snz_link_rx_fec``  Large  ``make synth-unit UNIT=snz_link_rx_fec``        95.7         0.0    64,436   10,627   25996.8      58    279
+                            ``UNIT_PARAMS="RETRY_DEPTH 256"``
+``snz_link_rx_fec``  Small  ``make synth-unit UNIT=snz_link_rx_fec``       126.3         0.0    56,969   10,313   15705.8      29    176
+                            ``UNIT_PARAMS="RETRY_DEPTH 64"``
+``snz_packer``       Large  ``make synth-unit UNIT=snz_packer               9.3         0.0   182,322   12,585   22930.8       0   1559
+                            UNIT_PARAMS="SLOT_LIMIT 13"
+                            SNZ_STA_KINDS=0``
+``snz_packer``       Small  ``make synth-unit UNIT=snz_packer``            150.7         0.0    99,093    8,244   12866.4       0    337
+                            ``UNIT_PARAMS="NUM_PORTS 2
+                            QUEUE_SLOTS 80 SLOT_LIMIT 13"
+                            SNZ_STA_KINDS=0``
 ``snz_d2d_top``      Small  ``make synth-small``                           268.1         0.0   886,547  103,692  158339.8      28   4305
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
 
@@ -419,6 +445,47 @@ terms added the large build gave 11.6 ps, and with the idle payload also
 cleared in the header stage -9.8 ps. The form kept blocks the take on every
 NAK, which removes two compares from the path (link layer chapter).
 
+The FEC transmit link layer meets the clock in both builds, and its worst
+paths are its two listed exceptions. In the large build the ready from
+``i_far`` to ``o_pay_ready`` has 60.2 ps of slack against its 667 ps budget
+and the NAK take from ``i_retrain`` to ``o_nak_take`` 86.3 ps against its
+500 ps budget. In the small build the take from ``i_link_up`` has 52.8 ps and
+the ready 63.7 ps. The covered bits leave the header register with 136.7 ps
+against the 250 ps unit budget. Register to register the large build has
+427.8 ps and the small build 410.7 ps, both into the retry buffer macros,
+and input to register 397.3 ps and 460.7 ps.
+
+The first form of the FEC transmit layer cleared the payload of an idle flit
+behind the header register, as ``snz_link_tx`` does, and gave ``o_cover`` and
+the encoder's ``i_cover`` a 350 ps budget. The data flag reached the AND
+gates of the payload bits through three buffers, so the bits arrived 296.6 ps
+after the edge, 46.6 ps past the 250 ps unit budget. That form had 51,519
+cells in the large build, with 62.9 ps on the ready and 56.8 ps on the NAK
+take, and 53,323 cells in the small build, with 10.5 ps on the ready and
+19.0 ps on the take. The ready figure of the large build is from ``make
+synth-ports`` on that run's database. The present form clears the payload
+bits as the register loads, so the take drives their D inputs late in the
+clock, and in the large build every path into a register keeps at least
+397.3 ps. This removed the budget pair and 7,198 cells in the large build. A form that loaded the
+header register at every tick instead of every sent flit, to keep the link
+state off the load enables, gave -38.7 ps on the ready in the small build
+and was not kept.
+
+The receiving ends of the two budgets meet them. The FEC receive link layer
+takes ``i_nak_take`` at 500 ps only into its NAK send queue, with 704.2 ps of
+slack in the large build and 707.4 ps in the small build (``make
+synth-ports UNIT=snz_link_rx_fec PORTS=i_nak_take`` after each run). The packer with ``SLOT_LIMIT 13`` takes ``i_pay_ready`` at 667 ps,
+and none of its five worst endpoints is on that path, so the path has at
+least 15.8 ps. The encoder now takes ``i_cover`` at the 250 ps unit budget,
+with 983.7 ps of slack into its first stage.
+
+The FEC receive link layer meets the clock in both builds. In the large build
+its worst path runs from the expected number of the window (``expected_r``)
+to the read enables of the 58 register-file macros of the receive replay
+buffer, with 95.7 ps. In the small build its worst path is the registered
+NAK output (``o_nak``) with 126.3 ps against the 250 ps unit budget, and it
+has 452.6 ps register to register.
+
 The egress meets the clock in both builds. Its worst paths are register
 outputs against the 250 ps unit budget (``o_state`` with 143.2 ps in the large
 build, ``o_quarantined`` with 143.3 ps in the small build). The listed
@@ -455,6 +522,16 @@ The small-build packer meets the clock with the registered quantum. Its worst
 path is the valid output ``o_pay_valid``, which leaves from a register with
 141.9 ps against its 250 ps budget, as before the change. The run took 625 s
 and 0.9 GB.
+
+With the slot limit of FEC mode (``SLOT_LIMIT 13``) the packer meets the
+clock in both builds. In the large build it has 9.3 ps, from the queue group
+flags (``i_q_grp_valid``) through the selection to the select flags of a
+port's deficit (``keep_level_n_r`` and ``keep_level_r``), the same kind of
+path as the 25.8 ps of the run without the limit. Its five worst endpoints
+lie between 9.3 ps and 15.8 ps. In the small build the worst path is the
+registered payload output (``o_pay``) with 150.7 ps against the 250 ps unit
+budget. Both runs leave out the worst path of each kind
+(``SNZ_STA_KINDS=0``).
 
 11.6 Full large build
 =====================

@@ -7,12 +7,13 @@ FLOW_HOME     ?= /opt/orfs/flow
 SYN_DIR       := $(abspath build/syn)
 SYN_CONFIG    := $(abspath syn/config.mk)
 SYN_STA       := $(abspath syn/sta.tcl)
+SYN_PORTS     := $(abspath syn/ports.tcl)
 SYN_FILE_LIST ?= rtl/snz_d2d.f
 
 # Top parameters as "NAME VALUE" pairs, for example UNIT_PARAMS="RETRY_DEPTH 32"
 UNIT_PARAMS   ?=
 
-.PHONY: synth synth-small synth-unit synth-large-units synth-large-shell synth-large-link
+.PHONY: synth synth-small synth-unit synth-ports synth-large-units synth-large-shell synth-large-link
 
 # -----------------------------------------------------------------------------
 # Flow call for one design: $(1) module, $(2) top parameters, $(3) flow
@@ -48,6 +49,28 @@ endef
 synth-unit:
 	@test -n "$(UNIT)" || { echo "FAIL synth-unit needs UNIT=<module>"; exit 1; }
 	$(call syn_run,$(UNIT),$(UNIT_PARAMS),SYNTH_HIERARCHICAL=1)
+
+# -----------------------------------------------------------------------------
+# Worst path through named ports of the last synth-unit run of a unit
+# -----------------------------------------------------------------------------
+# For example UNIT=snz_link_rx_fec PORTS="i_nak_take". The worst path to each
+# output or from each input is written to ports.txt beside summary.txt.
+PORTS ?=
+
+synth-ports:
+	@test -n "$(UNIT)" || { echo "FAIL synth-ports needs UNIT=<module>"; exit 1; }
+	@test -n "$(PORTS)" || { echo "FAIL synth-ports needs PORTS=<names>"; exit 1; }
+	@test -s $(SYN_DIR)/$(UNIT)/results/asap7/$(UNIT)/base/1_synth.odb \
+	  || { echo "FAIL no database of $(UNIT), run make synth-unit first"; exit 1; }
+	@rm -f $(SYN_DIR)/$(UNIT)/ports.txt
+	@env TMPDIR=/tmp SNZ_PORTS="$(PORTS)" $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$(UNIT) WORK_HOME=$(SYN_DIR)/$(UNIT) \
+	  SNZ_FILE_LIST=$(abspath $(SYN_FILE_LIST)) SNZ_REPORT_DIR=$(SYN_DIR)/$(UNIT) \
+	  run RUN_SCRIPT=$(SYN_PORTS) > $(SYN_DIR)/$(UNIT)/ports.log 2>&1 \
+	  || { echo "FAIL port timing of $(UNIT), see $(SYN_DIR)/$(UNIT)/ports.log"; exit 1; }
+	@test $$(grep -c '^port ' $(SYN_DIR)/$(UNIT)/ports.txt) -eq $(words $(PORTS)) \
+	  || { echo "FAIL not every port of $(UNIT) reported"; exit 1; }
+	@cat $(SYN_DIR)/$(UNIT)/ports.txt
 
 # -----------------------------------------------------------------------------
 # Whole large build, one unit netlist per distinct unit
