@@ -474,10 +474,12 @@ and was not kept.
 The receiving ends of the two budgets meet them. The FEC receive link layer
 takes ``i_nak_take`` at 500 ps only into its NAK send queue, with 704.2 ps of
 slack in the large build and 707.4 ps in the small build (``make
-synth-ports UNIT=snz_link_rx_fec PORTS=i_nak_take`` after each run). The packer with ``SLOT_LIMIT 13`` takes ``i_pay_ready`` at 667 ps,
-and none of its five worst endpoints is on that path, so the path has at
-least 15.8 ps. The encoder now takes ``i_cover`` at the 250 ps unit budget,
-with 983.7 ps of slack into its first stage.
+synth-ports UNIT=snz_link_rx_fec PORTS=i_nak_take`` after each run). The
+packer with ``SLOT_LIMIT 13`` takes ``i_pay_ready`` at 667 ps into its skid
+and output registers, with 693.1 ps of slack in the large build and
+697.8 ps in the small build (``make synth-ports UNIT=snz_packer
+PORTS=i_pay_ready``). The encoder now takes ``i_cover`` at the 250 ps unit
+budget, with 983.7 ps of slack into its first stage.
 
 The FEC receive link layer meets the clock in both builds. In the large build
 its worst path runs from the expected number of the window (``expected_r``)

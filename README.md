@@ -140,7 +140,7 @@ both builds on the present RTL (section 12.3.5 of the datasheet).
 Synthesis and timing are run before placement at the slow corner. Each unit
 output must leave from a register, which the unit runs check with a 250 ps
 budget at every port between units, and two listed exceptions have their own
-budgets. The figures below come from `make synth-unit UNIT=<module>` (large
+budgets, with a third between the link layers of FEC mode. The figures below come from `make synth-unit UNIT=<module>` (large
 build unless named) and `make synth-small`.
 
 | Design | Worst slack at 600 MHz | Cells | Macros |
