@@ -26,9 +26,9 @@ Target                                 Action
                                        and time the whole build at the slow corner
 ``make synth-small``                   Synthesize and time ``snz_d2d_top`` in the small build
                                        (``SMALL = 1``) as one design
-``make synth-ports UNIT=<module>       Time the database of the last ``make synth-unit`` run of
-PORTS=<names>``                        the module again and report the worst path to each named
-                                       output and from each named input
+``make synth-ports UNIT=<module>``     Time the database of the last ``make synth-unit`` run of
+                                       the module again and report the worst path to each output
+                                       and from each input named in ``PORTS``
 =====================================  ===========================================================
 
 The variables below can be set on the command line. ``UNIT_PARAMS`` applies to
