@@ -450,12 +450,12 @@ paths are its two listed exceptions. In the large build the ready from
 ``i_far`` to ``o_pay_ready`` has 60.2 ps of slack against its 667 ps budget
 and the NAK take from ``i_retrain`` to ``o_nak_take`` 86.3 ps against its
 500 ps budget. In the small build the take from ``i_link_up`` has 52.8 ps and
-the ready 63.7 ps. The covered bits leave the header register with 136.7 ps
-against the 250 ps unit budget. Register to register the large build has
+the ready 63.7 ps. The covered bits leave the header register with at least
+136.6 ps against the 250 ps unit budget. Register to register the large build has
 427.8 ps and the small build 410.7 ps, both into the retry buffer macros,
 and input to register 397.3 ps and 460.7 ps.
 
-The first form of the FEC transmit layer cleared the payload of an idle flit
+The previous form of the FEC transmit layer cleared the payload of an idle flit
 behind the header register, as ``snz_link_tx`` does, and gave ``o_cover`` and
 the encoder's ``i_cover`` a 350 ps budget. The data flag reached the AND
 gates of the payload bits through three buffers, so the bits arrived 296.6 ps
@@ -466,10 +466,10 @@ take, and 53,323 cells in the small build, with 10.5 ps on the ready and
 synth-ports`` on that run's database. The present form clears the payload
 bits as the register loads, so the take drives their D inputs late in the
 clock, and in the large build every path into a register keeps at least
-397.3 ps. This removed the budget pair and 7,198 cells in the large build. A form that loaded the
-header register at every tick instead of every sent flit, to keep the link
-state off the load enables, gave -38.7 ps on the ready in the small build
-and was not kept.
+397.3 ps. This removed the budget pair and 7,198 cells in the large build.
+A form that loaded the header register at every tick instead of every sent
+flit, to keep the link state off the load enables, gave -38.7 ps on the
+ready in the small build and was not kept.
 
 The receiving ends of the two budgets meet them. The FEC receive link layer
 takes ``i_nak_take`` at 500 ps only into its NAK send queue, with 704.2 ps of
