@@ -288,6 +288,13 @@ The known weaknesses are listed below.
        manager's FEC. The list was checked against the parameters of the
        black box instances in the FEC shell, and nothing checks it when the
        top level changes.
+   * - Unit port budgets in mapping
+     - ABC maps each unit against the clock period alone, without the input
+       and output delays of syn/constraint.sdc, so a combinational path
+       between two ports is not mapped for its budget. Its slack moves with
+       unrelated changes. In the small build, o_pay_ready of snz_link_tx_fec
+       went from +63.7 ps to -38.7 ps when only the load enable of the header
+       register was changed (section 11.5).
    * - Full-size synthesis, run conditions
      - The unit netlists of the large-build result were made on a machine
        shared with test builds, the packer netlist from RTL that differed from
