@@ -205,6 +205,63 @@ module tb_link_mgr;
   end
 
   // ---------------------------------------------------------------------------
+  // State timer monitor
+  // ---------------------------------------------------------------------------
+  // Every stay in PRBS is measured against the own PRBS time and every stay
+  // in LINK_DOWN against the link-down hold of section 5.6. A stay ends
+  // with a registered compare, so a hold may run up to DOWN_SLACK clocks
+  // past its value. Both sides of a link can end a stay in the same clock,
+  // so the totals are counted with blocking updates.
+  localparam int unsigned PRBS_CLOCKS_RESET = 256;
+  localparam int unsigned PRBS_FLOOR        = 64;
+  localparam int unsigned PRBS_OWN          = (PRBS_CLOCKS_RESET > PRBS_FLOOR) ? PRBS_CLOCKS_RESET
+                                                                               : PRBS_FLOOR;
+  localparam int unsigned DOWN_HOLD         = 64;
+  localparam int unsigned DOWN_SLACK        = 2;
+
+  link_state_e state_last  [SIDES];
+  int          stay        [SIDES];
+  int          prbs_stays;
+  int          prbs_short;
+  int          prbs_least;
+  int          down_stays;
+  int          down_wrong;
+  int          down_least;
+  int          down_most;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (!rst_n) begin
+        state_last[s] <= state[s];
+        stay[s]       <= 0;
+      end else if (state[s] == state_last[s]) begin
+        stay[s] <= stay[s] + 1;
+      end else begin
+        if (state_last[s] == LINK_PRBS) begin
+          prbs_stays++;
+          prbs_least = (stay[s] < prbs_least) ? stay[s] : prbs_least;
+          if (stay[s] < PRBS_OWN) begin
+            prbs_short++;
+            $display("INFO side %0d left PRBS after %0d clocks (cycle %0d)", s, stay[s], cycle);
+          end
+        end
+        if (state_last[s] == LINK_DOWN) begin
+          down_stays++;
+          down_least = (stay[s] < down_least) ? stay[s] : down_least;
+          down_most  = (stay[s] > down_most) ? stay[s] : down_most;
+          if ((stay[s] < DOWN_HOLD) || (stay[s] > DOWN_HOLD + DOWN_SLACK)) begin
+            down_wrong++;
+            $display("INFO side %0d left LINK_DOWN after %0d clocks (cycle %0d)", s, stay[s],
+                     cycle);
+          end
+        end
+        state_last[s] <= state[s];
+        stay[s]       <= 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
   // Driven and sampled on the falling edge. PSEL stays up for the clock after
@@ -804,6 +861,22 @@ module tb_link_mgr;
     set_threshold(256);
   endtask
 
+  // Every stay measured so far: sides 0 and 1 trained once, and side 2 went
+  // down on each mismatch
+  task automatic test_state_timers();
+    test_name = "state timers";
+    $display("INFO %0d PRBS stays, shortest %0d clocks, %0d LINK_DOWN stays, %0d to %0d clocks",
+             prbs_stays, prbs_least, down_stays, down_least, down_most);
+    check(prbs_stays >= 2, $sformatf("PRBS left by both sides of the FEC link (%0d stays)",
+                                     prbs_stays));
+    check(prbs_short == 0, $sformatf("every PRBS stay at least %0d clocks (%0d shorter)", PRBS_OWN,
+                                     prbs_short));
+    check(down_stays >= 2, $sformatf("LINK_DOWN left after mode mismatches (%0d stays)",
+                                     down_stays));
+    check(down_wrong == 0, $sformatf("every LINK_DOWN stay %0d to %0d clocks (%0d outside)",
+                                     DOWN_HOLD, DOWN_HOLD + DOWN_SLACK, down_wrong));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -814,6 +887,13 @@ module tb_link_mgr;
     passed = 0;
     failed = 0;
     mismatch_far_states = 0;
+    prbs_stays          = 0;
+    prbs_short          = 0;
+    prbs_least          = 32'h7FFF_FFFF;
+    down_stays          = 0;
+    down_wrong          = 0;
+    down_least          = 32'h7FFF_FFFF;
+    down_most           = 0;
     for (int s = 0; s < SIDES; s++) begin
       psel[s]        = 1'b0;
       penable[s]     = 1'b0;
@@ -843,6 +923,7 @@ module tb_link_mgr;
     test_scores();
     test_counters();
     test_clear_under_traffic();
+    test_state_timers();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_link_mgr failed");
