@@ -1139,12 +1139,17 @@ Clear under traffic      Four rounds of clears of a lane counter, FLITS_REPLAYED
                          while events arrive in most clocks. Each value read lies between
                          the events that the model counted after the write ended and those
                          after it began, and the register assertions check each clear clock
+State timers             Every stay in PRBS lasts at least the own PRBS time of section 5.6
+                         (256 clocks, the reset value of PRBS_CLOCKS), and every stay in
+                         LINK_DOWN lasts 64 to 66 clocks. Both sides of the FEC link must
+                         have left PRBS, and side 2 must have left LINK_DOWN at least twice
 =======================  =====================================================================
 
-With seed 1 the large build made 636 checks, with 122 lane correction
-runs and 58 retrains in the model, and the small build 657 checks, with 135
+With seed 1 the large build made 640 checks, with 122 lane correction
+runs and 58 retrains in the model, and the small build 661 checks, with 135
 runs and 65 retrains, and none failed (``make unit-link_mgr-large`` and
-``make unit-link_mgr-small``).
+``make unit-link_mgr-small``). In both builds the PRBS step of sides 0 and 1
+lasted 323 clocks, and each of the 73 stays in LINK_DOWN lasted 65 clocks.
 
 Five scratch copies of the link manager, each with one fault, were run once
 in the large build. Built as above, every copy failed. Four stopped at an
@@ -1526,6 +1531,361 @@ The cost of the instrumentation was measured on an older tree with
 ``far_reset``, seed 1) took 142.6 s of CPU time instrumented and 131.8 s
 plain, 8 % more, and the instrumented C++ of the small testbench is 21 %
 larger (67.3 MB against 55.5 MB).
+
+12.6.3 Mutant table
+-------------------
+
+The mutants are deliberate one-line test bugs, which show that a test can
+fail. Each row of ``dv/mutants/mutants.tsv`` names a line of the RTL, its
+text, the faulty text and the unit or top-level test that must catch it.
+``make mutants`` (``scripts/run_mutants.sh``) copies ``rtl``, ``dv`` and
+``scripts`` into ``BUILD/mutants``, one folder per row, changes the line in
+the copy and runs the named test there, starting from the object folder of
+the product's own build. The product never carries a fault. A row runs only
+when the product passes its test in the results of the same ``BUILD``.
+
+A mutant is killed when its test fails a check or an assertion, or when the
+testbench's cycle watchdog stops it. A build error, a line that no longer
+reads as the old text and a run stopped by the wall-clock limit (exit code
+124) are no kill, and such a row is reported as broken. ``make mutants``
+fails on any survivor or broken row.
+
+Rows are drawn by ``scripts/draw_mutants.py`` with ``shuf`` and committed
+before they are run. A row leaves the table only if it does not build or its
+line is gone, and a later draw only adds rows. A survivor gets a new or
+stronger test, or an equivalence proof in ``dv/mutants/eqy`` that
+``dv/mutants/equivalent.txt`` names. At most two rows may be waived, each
+with its reason in ``dv/mutants/waived.txt``. M08 is proved equivalent, and
+M22 and M26 are waived (section 10.4). Rows M03 and M20 were removed
+because their lines are gone.
+
+Rows M34 to M49 were drawn over the lines that FEC mode added or changed,
+half of them in control logic. They were first run one by one with
+``scripts/run_mutants.sh --one`` on uninstrumented builds, two at a time,
+which took 408 s. Fifteen were killed and M45 survived.
+
+M45 stops the state machine's timer from restarting when HANDSHAKE ends,
+unless a mode mismatch and a completed step meet in one clock. The PRBS
+step then counts the time spent in HANDSHAKE as its own, and the link-down
+hold after a mode mismatch is cut by the time spent waiting for the HELLO.
+No check of the link manager testbench measured either stay, so the
+testbench now checks every stay in PRBS and LINK_DOWN against the timers of
+section 5.6 (section 12.5.3). The product passes in both builds. With the
+mutant, sides 0 and 1 leave PRBS after 238 clocks instead of at least 256,
+and 73 of the 77 stays in LINK_DOWN last 47 to 63 clocks, so the
+test fails on both checks. The line is shared by every build, so the
+mutant shortens the PRBS step of the released build as well.
+
+The table below gives every row with the result of the run of the whole
+table described next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 27 27 12 8
+
+   * - Row
+     - Line
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - M01
+     - ``snz_packer.sv`` 325
+     - ``take_onehot[p][0] = 1'b1;``
+     - ``take_onehot[p][0] = 1'b0;``
+     - unit packer large
+     - Killed
+   * - M02
+     - ``snz_packer.sv`` 471
+     - ``if (out_valid_r && !pop) begin``
+     - ``if (out_valid_r || !pop) begin``
+     - unit packer large
+     - Killed
+   * - M04
+     - ``snz_packer_credit.sv`` 160
+     - ``th[v] = value >= FREED_W'(v);``
+     - ``th[v] = value > FREED_W'(v);``
+     - unit packer large
+     - Killed
+   * - M05
+     - ``snz_link_tx.sv`` 367
+     - ``if (!timer_armed || far_ack_advance || replay_start) begin``
+     - ``if (!timer_armed && far_ack_advance || replay_start) begin``
+     - unit link large
+     - Killed
+   * - M06
+     - ``snz_link_tx.sv`` 182
+     - ``assign oldest_now      = (far_ack_taken ? i_far.ack : far_ack_r) + 1'b1;``
+     - ``assign oldest_now      = (far_ack_taken ? i_far.ack : far_ack_r) + 1'b0;``
+     - unit link large
+     - Killed
+   * - M07
+     - ``snz_link_tx.sv`` 370
+     - ``timer_nxt = timer_r + 1'b1;``
+     - ``timer_nxt = timer_r + 1'b0;``
+     - unit link large
+     - Killed
+   * - M08
+     - ``snz_link_tx.sv`` 576
+     - ``read_done_r <= retry_ce && !retry_we;``
+     - ``read_done_r <= retry_ce || !retry_we;``
+     - unit link large
+     - Equivalent, not run
+   * - M09
+     - ``snz_link_rx.sv`` 250
+     - ``assign nak_timer_fire  = nak_timer_armed && !discard_end && (nak_timer_r >= i_nak_timeout);``
+     - ``assign nak_timer_fire  = nak_timer_armed || !discard_end && (nak_timer_r >= i_nak_timeout);``
+     - unit link large
+     - Killed
+   * - M10
+     - ``snz_link_rx.sv`` 180
+     - ``assign seq_distance   = rx_hdr.seq - expected_r;``
+     - ``assign seq_distance   = rx_hdr.seq + expected_r;``
+     - unit link large
+     - Killed
+   * - M11
+     - ``snz_link_rx.sv`` 193
+     - ``assign crc_error = crc_bad && synced_r;``
+     - ``assign crc_error = crc_bad || synced_r;``
+     - unit link large
+     - Killed
+   * - M12
+     - ``snz_link_rx.sv`` 192
+     - ``assign crc_bad   = check && !crc_good;``
+     - ``assign crc_bad   = check || !crc_good;``
+     - unit link large
+     - Killed
+   * - M13
+     - ``snz_unpacker_stream.sv`` 282
+     - ``head_write[h*ROW_SLOTS+p]    = 1'b1;``
+     - ``head_write[h*ROW_SLOTS-p]    = 1'b1;``
+     - unit unpacker large
+     - Killed
+   * - M14
+     - ``snz_unpacker.sv`` 70
+     - ``if (slot_used[i] && (int'(i_acc.slot_map[i].stream) >= NUM_PORTS)) begin``
+     - ``if (slot_used[i] || (int'(i_acc.slot_map[i].stream) >= NUM_PORTS)) begin``
+     - unit unpacker large
+     - Killed
+   * - M15
+     - ``snz_unpacker_stream.sv`` 384
+     - ``read_pending_r[b] <= alloc_read && (alloc_bank == b[0]);``
+     - ``read_pending_r[b] <= alloc_read && (alloc_bank != b[0]);``
+     - unit unpacker large
+     - Killed
+   * - M16
+     - ``snz_unpacker_stream.sv`` 233
+     - ``bypass_mask[p] = !bypass_ahead[PTR_W-1] && (bypass_ahead > ptr_t'(p));``
+     - ``bypass_mask[p] = !bypass_ahead[PTR_W-1] || (bypass_ahead > ptr_t'(p));``
+     - unit unpacker large
+     - Killed
+   * - M17
+     - ``snz_cxs_ingress_queue.sv`` 147
+     - ``store_r[r][b].tag.group_end <= 1'b1;``
+     - ``store_r[r][b].tag.group_end <= 1'b0;``
+     - unit cxs_ingress large
+     - Killed
+   * - M18
+     - ``snz_cxs_ingress.sv`` 228
+     - ``assign accept = parse && i_link_active;``
+     - ``assign accept = parse || i_link_active;``
+     - unit cxs_ingress large
+     - Killed
+   * - M19
+     - ``snz_cxs_ingress_activation.sv`` 144
+     - ``used         = 2'(flit_ok) + 2'(return_ok);``
+     - ``used         = 2'(flit_ok) - 2'(return_ok);``
+     - unit cxs_ingress large
+     - Killed
+   * - M21
+     - ``snz_cxs_egress.sv`` 524
+     - ``assign credit_sub    = (form && !check_error) || return_nxt;``
+     - ``assign credit_sub    = (form || !check_error) || return_nxt;``
+     - unit cxs_egress large
+     - Killed
+   * - M22
+     - ``snz_cxs_egress.sv`` 633
+     - ``backlog_sum = (BACKLOG_W + 1)'(backlog_r) + (BACKLOG_W + 1)'(lost)``
+     - ``backlog_sum = (BACKLOG_W - 1)'(backlog_r) + (BACKLOG_W + 1)'(lost)``
+     - unit cxs_egress large
+     - Waived, not run
+   * - M23
+     - ``snz_cxs_egress.sv`` 96
+     - ``assign check_error = CXS_CHECK && !port_reset && !quarantine_r``
+     - ``assign check_error = CXS_CHECK || !port_reset && !quarantine_r``
+     - unit cxs_egress large
+     - Killed
+   * - M24
+     - ``snz_cxs_egress.sv`` 410
+     - ``&& !(flit_end[i] && (END_PTR_W'(w) > s1_slot_r[i].tag.end_ptr)))``
+     - ``|| !(flit_end[i] && (END_PTR_W'(w) > s1_slot_r[i].tag.end_ptr)))``
+     - unit cxs_egress large
+     - Killed
+   * - M25
+     - ``snz_lane_align.sv`` 190
+     - ``end else if (aligned_marker_r && !seen_r) begin``
+     - ``end else if (aligned_marker_r || !seen_r) begin``
+     - unit lane large
+     - Killed
+   * - M26
+     - ``snz_lane_rx.sv`` 161
+     - ``capture_r <= 1'b0;``
+     - ``capture_r <= 1'b1;``
+     - unit lane large
+     - Waived, not run
+   * - M27
+     - ``snz_lane_align.sv`` 194
+     - ``skew_r <= skew_r + 1'b1;``
+     - ``skew_r <= skew_r + 1'b0;``
+     - unit lane large
+     - Killed
+   * - M28
+     - ``snz_link_apb.sv`` 215
+     - ``perform_r <= 1'b0;``
+     - ``perform_r <= 1'b1;``
+     - top small apb_regs
+     - Killed
+   * - M29
+     - ``snz_link_regs.sv`` 514
+     - ``assign refuse = !known || (i_write && !writable);``
+     - ``assign refuse = !known || (i_write || !writable);``
+     - top small apb_regs
+     - Killed
+   * - M30
+     - ``snz_link_regs.sv`` 606
+     - ``assign irq_clear      = (write && (i_addr == REG_IRQ_STATUS)) ? (i_wdata & strb_mask(i_strb)) : '0;``
+     - ``assign irq_clear      = (write && (i_addr != REG_IRQ_STATUS)) ? (i_wdata & strb_mask(i_strb)) : '0;``
+     - top small apb_regs
+     - Killed
+   * - M31
+     - ``snz_cxs_ingress_decode.sv`` 344
+     - ``last_pending_nxt = i_accept && i_last;``
+     - ``last_pending_nxt = i_accept || i_last;``
+     - unit cxs_ingress large
+     - Killed
+   * - M32
+     - ``snz_packer_table.sv`` 71
+     - ``credit_ahead[j] = |(end_credit >> j);``
+     - ``credit_ahead[j] = &(end_credit >> j);``
+     - unit packer large
+     - Killed
+   * - M33
+     - ``snz_packer_deficit.sv`` 56
+     - ``above[v] = |(spent & base_above[v+:PAYLOAD_SLOTS+1]);``
+     - ``above[v] = |(spent | base_above[v+:PAYLOAD_SLOTS+1]);``
+     - unit packer large
+     - Killed
+   * - M34
+     - ``snz_link_tx_fec.sv`` 316
+     - ``assign timer_armed  = active && (outstanding_r != '0);``
+     - ``assign timer_armed  = active && (outstanding_r == '0);``
+     - unit link_fec large
+     - Killed
+   * - M35
+     - ``snz_link_tx_fec_replay.sv`` 267
+     - ``if (queue_out == 2'd2 && i + 2 < QUEUE_RUNS) begin``
+     - ``if (queue_out != 2'd2 && i + 2 < QUEUE_RUNS) begin``
+     - unit link_fec large
+     - Killed
+   * - M36
+     - ``snz_link_tx_fec.sv`` 377
+     - ``&& ((timer_pending_r && !timer_sent) || timer_near);``
+     - ``|| ((timer_pending_r && !timer_sent) || timer_near);``
+     - unit link_fec large
+     - Killed
+   * - M37
+     - ``snz_link_tx_fec.sv`` 406
+     - ``assign clear_nxt = !loaded_nxt && !timer_pending_nxt && !run_busy_nxt``
+     - ``assign clear_nxt = !loaded_nxt || !timer_pending_nxt && !run_busy_nxt``
+     - unit link_fec large
+     - Killed
+   * - M38
+     - ``snz_link_rx_fec_window.sv`` 283
+     - ``found_valid_r <= found && i_link_up && !i_retrain;``
+     - ``found_valid_r <= found || i_link_up && !i_retrain;``
+     - unit link_fec large
+     - Killed
+   * - M39
+     - ``snz_link_rx_fec_window.sv`` 312
+     - ``queue_count_nxt                     = queue_count_nxt + 1'b1;``
+     - ``queue_count_nxt                     = queue_count_nxt + 1'b0;``
+     - unit link_fec large
+     - Killed
+   * - M40
+     - ``snz_link_rx_fec_window.sv`` 296
+     - ``assign push_found = found_valid_r && !queue_stop;``
+     - ``assign push_found = found_valid_r || !queue_stop;``
+     - unit link_fec large
+     - Killed
+   * - M41
+     - ``snz_link_rx_fec_window.sv`` 186
+     - ``after_nxt    = after_r + 1'b1;``
+     - ``after_nxt    = after_r + 1'b0;``
+     - unit link_fec large
+     - Killed
+   * - M42
+     - ``snz_link_rx_fec.sv`` 332
+     - ``deliver_held_r <= deliver_held && i_link_up;``
+     - ``deliver_held_r <= deliver_held || i_link_up;``
+     - unit link_fec large
+     - Killed
+   * - M43
+     - ``snz_ram_2p.sv`` 121
+     - ``if (i_we && (i_waddr == i_raddr)) begin``
+     - ``if (i_we && (i_waddr != i_raddr)) begin``
+     - unit link_fec large
+     - Killed
+   * - M44
+     - ``snz_packer.sv`` 393
+     - ``flight_r        <= {NUM_PORTS{(FULL + 1)'(1)}};``
+     - ``flight_r        <= {NUM_PORTS{(FULL - 1)'(1)}};``
+     - unit packer fec
+     - Killed
+   * - M45
+     - ``snz_link_fsm.sv`` 472
+     - ``if (step_complete || mode_mismatch) begin``
+     - ``if (step_complete && mode_mismatch) begin``
+     - unit link_mgr large
+     - Killed
+   * - M46
+     - ``snz_link_lane_health.sv`` 128
+     - ``run_r      <= 1'b0;``
+     - ``run_r      <= 1'b1;``
+     - unit link_mgr large
+     - Killed
+   * - M47
+     - ``snz_link_fec_regs.sv`` 118
+     - ``assign hit_threshold = (i_addr == REG_LANE_THRESH);``
+     - ``assign hit_threshold = (i_addr != REG_LANE_THRESH);``
+     - unit link_mgr large
+     - Killed
+   * - M48
+     - ``snz_link_lane_health.sv`` 131
+     - ``run_r      <= (reach != '0);``
+     - ``run_r      <= (reach == '0);``
+     - unit link_mgr large
+     - Killed
+   * - M49
+     - ``snz_link_lane_health.sv`` 96
+     - ``score_nxt[l]        = (score_r[l] != '0) ? score_r[l] - 1'b1 : '0;``
+     - ``score_nxt[l]        = (score_r[l] == '0) ? score_r[l] - 1'b1 : '0;``
+     - unit link_mgr large
+     - Killed
+
+The whole table was run as ``.ci/run`` runs it, with ``COVERAGE=1 make
+mutants BUILD=build/mut/ci JOBS=2``, after instrumented builds of the unit
+testbenches that the rows name and of the small top-level testbench, whose
+``apb_regs`` run passed. The 44 rows that ran were killed, none survived
+and none was broken. The run took 1,983 s of wall time while the machine
+also carried a layout run and other builds. The folder of every row was
+listed every 2 s. The rows took
+3,930 s in all, and rows M34 to M49 1,475 s of it, about 740 s of the run
+at two jobs. The ten rows of the FEC link layer cost most (77 to 187 s
+each), because their test runs five seeds. The new rows add about 60
+percent to the time of the 28 earlier rows that run. On eight cores, where the
+mutants and the coverage report took 138 s in the CI run of section 12.6.2,
+that is an estimate of under two more minutes, and ``.ci/run`` has not been
+run with the new rows.
 
 12.7 Coverage
 =============

@@ -127,7 +127,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.9 %, 98.2 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Proofs of the credit, window, order and buffer invariants | pass | 8 of 8 (5 unbounded, 3 bounded) | | `make formal` |
-| Deliberate one-line RTL faults caught | 30, at most two waived | 28 of 31 caught, 1 equivalent, 2 waived | | `make mutants` |
+| Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
 | CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 656 s; two cores: 4,014 s (tree before the self-test, the FEC unit testbench and the format check) | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
@@ -206,10 +206,11 @@ passed with 76,308 checks, after a build of 2,971 s and a run of 31 s.
 its 8,704 output checks in 349 s. The large-build netlist has not been
 simulated (section 12.9 of the datasheet).
 
-`make mutants` applies the 31 deliberate one-line faults of
-`dv/mutants/mutants.tsv` to copies of the RTL: 28 are caught by the test
+`make mutants` applies the 47 deliberate one-line faults of
+`dv/mutants/mutants.tsv` to copies of the RTL: 44 are caught by the test
 named in the table, one is proved equivalent, and two are waived with their
-reasons in `dv/mutants/waived.txt`.
+reasons in `dv/mutants/waived.txt`. Rows M34 to M49 are drawn over the FEC
+lines (section 12.6.3 of the datasheet).
 
 `.ci/run` runs its tests on instrumented builds and reports coverage from
 them. The top-level testbench is compiled with generated functions split at
