@@ -1556,8 +1556,8 @@ line is gone, and a later draw only adds rows. A survivor gets a new or
 stronger test, or an equivalence proof in ``dv/mutants/eqy`` that
 ``dv/mutants/equivalent.txt`` names. At most two rows may be waived, each
 with its reason in ``dv/mutants/waived.txt``. M08 is proved equivalent, and
-M22 and M26 are waived (section 10.4). Rows M03 and M20 were removed
-because their lines are gone.
+M22 and M26 are waived (section 10.4). Rows M03 and M20 were removed because
+their lines are gone.
 
 Rows M34 to M49 were drawn over the lines that FEC mode added or changed,
 half of them in control logic. They were first run one by one with
@@ -1565,16 +1565,34 @@ half of them in control logic. They were first run one by one with
 which took 408 s. Fifteen were killed and M45 survived.
 
 M45 stops the state machine's timer from restarting when HANDSHAKE ends,
-unless a mode mismatch and a completed step meet in one clock. The PRBS
-step then counts the time spent in HANDSHAKE as its own, and the link-down
-hold after a mode mismatch is cut by the time spent waiting for the HELLO.
-No check of the link manager testbench measured either stay, so the
-testbench now checks every stay in PRBS and LINK_DOWN against the timers of
-section 5.6 (section 12.5.3). The product passes in both builds. With the
-mutant, sides 0 and 1 leave PRBS after 238 clocks instead of at least 256,
-and 73 of the 77 stays in LINK_DOWN last 47 to 63 clocks, so the
-test fails on both checks. The line is shared by every build, so the
-mutant shortens the PRBS step of the released build as well.
+unless a mode mismatch and a completed step meet in one clock. The PRBS step
+then counts the time spent in HANDSHAKE as its own, and the link-down hold
+after a mode mismatch is cut by the time spent waiting for the HELLO. No
+check of the link manager testbench measured either stay, so the testbench
+now checks every stay in PRBS and LINK_DOWN against the timers of section
+5.6 (section 12.5.3). The product passes in both builds. With the mutant,
+sides 0 and 1 leave PRBS after 238 clocks instead of at least 256, and 73 of
+the 77 stays in LINK_DOWN last 47 to 63 clocks, so the test fails on both
+checks. The line is shared by every build, so the mutant shortens the PRBS
+step of the released build as well.
+
+The other fifteen new rows were run once more with a copy of the script that
+keeps the folders of killed rows, and all were killed again. Ten of them
+(M34 to M37, M41, M43, M44, M46, M48 and M49) stopped first at a concurrent
+assertion of the RTL in every seed but one, where M35 failed the scoreboard
+of case S4. In the FEC link layer testbench M39 failed the NAK run check of
+case S7 in every seed, and M42 the scoreboard in four seeds and an RTL
+assertion in the fifth. M38 and M40 stopped at the NAK send queue assertion
+in four seeds and failed the NAK counter checks in the fifth. M47 failed the
+BUILD reset value check. To see whether the testbench checks catch the ten
+alone, they were built again with ``--no-assert`` in place of ``--assert``,
+outside ``make mutants``, where the product passed the link_fec, link_mgr
+and packer FEC unit tests. Each of the ten then failed checks of its
+testbench: the scoreboard, replay, retrain, NAK run and counter checks for
+the FEC link layer rows, the score, run, counter and sideband checks for the
+link manager rows, and the random and quantum write tests of the packer
+testbench for M44. M35 passed one of its five seeds in that build and failed
+the other four.
 
 The table below gives every row with the result of the run of the whole
 table described next.
@@ -1875,17 +1893,16 @@ table described next.
 The whole table was run as ``.ci/run`` runs it, with ``COVERAGE=1 make
 mutants BUILD=build/mut/ci JOBS=2``, after instrumented builds of the unit
 testbenches that the rows name and of the small top-level testbench, whose
-``apb_regs`` run passed. The 44 rows that ran were killed, none survived
-and none was broken. The run took 1,983 s of wall time while the machine
-also carried a layout run and other builds. The folder of every row was
-listed every 2 s. The rows took
-3,930 s in all, and rows M34 to M49 1,475 s of it, about 740 s of the run
-at two jobs. The ten rows of the FEC link layer cost most (77 to 187 s
-each), because their test runs five seeds. The new rows add about 60
-percent to the time of the 28 earlier rows that run. On eight cores, where the
-mutants and the coverage report took 138 s in the CI run of section 12.6.2,
-that is an estimate of under two more minutes, and ``.ci/run`` has not been
-run with the new rows.
+``apb_regs`` run passed. The 44 rows that ran were killed, none survived and
+none was broken. The run took 1,983 s of wall time while the machine also
+carried a layout run and other builds. The folder of every row was listed
+every 2 s. The rows took 3,930 s in all, and rows M34 to M49 1,475 s of it,
+about 740 s of the run at two jobs. The ten rows of the FEC link layer cost
+most (77 to 187 s each), because their test runs five seeds. The new rows
+add about 60 percent to the time of the 28 earlier rows that run. On eight
+cores, where the mutants and the coverage report took 138 s in the CI run of
+section 12.6.2, that is an estimate of under two more minutes, and
+``.ci/run`` has not been run with the new rows.
 
 12.7 Coverage
 =============
