@@ -112,9 +112,7 @@ The missing features and tests are listed below.
      - FEC mode is built and its top-level tests pass (section 12.3.8), and
        the steps below have not been made:
 
-       * ``make synth`` has not been run on the large FEC build.
-       * The layouts of ``snz_fec_enc`` and ``snz_fec_dec`` (``make pnr``)
-         have been started and have no result yet.
+       * ``make synth-fec`` has no result yet (section 10.2).
        * The FEC link layers ``snz_link_tx_fec`` and ``snz_link_rx_fec`` have
          no layout.
        * The seed regression (``make regress``) has not been run on the FEC

@@ -853,6 +853,11 @@ Unit                Flow settings                                 Reason
 ``snz_lane``        ``ROUTE_CORES=5``,                            About a fifth fewer cells than the receive
                     ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=1``,     layer, so one more router thread and less
                     ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1``      padding
+``snz_fec_enc``     ``CORE_UTILIZATION=9``                        6,117 pins for 12,072 cells. At 40 % the die
+                                                                  perimeter holds 2,996 pin positions and at
+                                                                  10 % 5,972, so the flow stopped in pin
+                                                                  placement both times
+``snz_fec_dec``     ``ROUTE_CORES=4``                             Router memory, as for the receive layer
 ==================  ============================================  ==============================================
 
 The padding is counted as cell area in global placement. At 40 % utilization
@@ -899,6 +904,8 @@ Unit                   Size         Parameters                      Cells       
 =====================  ===========  ==============================  ===========  ==============================================
 ``snz_cxs_egress``     Whole        Defaults (large)                4,476        Under 40,000 cells
 ``snz_link_mgr``       Whole        Defaults (large)                13,526       Under 40,000 cells
+``snz_fec_enc``        Whole        Defaults                        12,072       Under 40,000 cells
+``snz_fec_dec``        Whole        Defaults (large)                27,861       Under 40,000 cells
 ``snz_link_rx``        Whole        Defaults (large)                43,652       No parameter reduces the flit datapath
 ``snz_link_tx``        Whole        Defaults (large)                50,020 and   No parameter reduces the flit datapath
                                                                     8 macros
@@ -987,7 +994,19 @@ Unit                    Util.  Die            WC setup     WC hold      BC setup
 ``snz_link_mgr``        41.9   70.2 x 70.2    +62.3 / 0.0  +53.8 / 0.0  +162.2 / 0.0  +26.4 / 0.0  0         0    46
 ``snz_lane`` (reduced)  43.5   115.8 x 115.8  +92.5 / 0.0  +71.6 / 0.0  +174.6 / 0.0  +20.9 / 0.0  0         0    110
 ``snz_link_rx``         42.6   137.3 x 137.3  +98.9 / 0.0  +75.2 / 0.0  +175.9 / 0.0  +22.4 / 0.0  0         0    69
+``snz_fec_enc``         11.8   152.6 x 152.6  +21.9 / 0.0  +64.3 / 0.0  +141.5 / 0.0  +26.4 / 0.0  0         0    77
+``snz_fec_dec``         43.2   103.7 x 103.7  +72.2 / 0.0  +70.9 / 0.0  +163.2 / 0.0  +21.2 / 0.0  0         0    48
 ======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
+
+The FEC encoder and decoder layouts ran one at a time with ``NUM_CORES=5``
+on the 8-core machine, beside testbench builds, unit synthesis runs and a CI
+run held to two cores. The decoder ran with ``make pnr UNIT=snz_fec_dec``,
+which does not read its plan row, so its router had five threads instead of
+four. It peaked at 11.7 GB in detailed routing. The encoder ran from its plan
+row with ``make pnr PNR_ONLY=snz_fec_enc``, and its router peaked at 14.3 GB.
+The encoder's low utilization is set by its pins (section 11.9.2), and its
+worst setup path at ``WC`` has +21.9 ps. Both layouts are of the present RTL of
+the two units.
 
 The egress layout of the present RTL (4,476 cells) passes every check of
 section 11.9.1. Its worst setup path is the registered state output
