@@ -148,6 +148,20 @@ def main():
         print(f"RTL {kind}: {hit} of {total} covered, {percent:.1f} % ({verdict}, target {TARGET_PERCENT:.0f} %)")
         failed |= verdict != "ok"
 
+    # Lines and branches of each file
+    file_counts = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _line), count in lines.items():
+        file_counts[path][0] += count > 0
+        file_counts[path][1] += 1
+    for (path, *_rest), count in branches.items():
+        file_counts[path][2] += count > 0
+        file_counts[path][3] += 1
+    print("Lines and branches by file:")
+    for path in sorted(file_counts):
+        line_hit, line_total, branch_hit, branch_total = file_counts[path]
+        print(f"  {path:44s} lines {line_hit:5d} of {line_total:5d}"
+              f"  branches {branch_hit:4d} of {branch_total:4d}")
+
     # Uncovered lines by file, the largest first
     per_file = defaultdict(list)
     for (path, line), count in lines.items():

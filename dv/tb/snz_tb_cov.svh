@@ -33,6 +33,7 @@ class snz_tb_cov extends snz_tb_sink;
   int unsigned          slot_start_end;
   int unsigned          end_ptr;
   int unsigned          replay_len;
+  int unsigned          fec_kind;
 
   // ---------------------------------------------------------------------------
   // History
@@ -53,6 +54,11 @@ class snz_tb_cov extends snz_tb_sink;
   snz_tb_pkt            span_pkt [2][4];
   int unsigned          span_flits [2][4];
   bit                   span_starved [2][4];
+  int unsigned          fec_runs_prev [2];
+  bit                   fec_held_prev [2];
+  bit                   fec_up_prev [2];
+  bit                   fec_retrain_prev [2];
+  bit                   fec_lane_run_seen [2];
 
   // ---------------------------------------------------------------------------
   // Covergroups
@@ -247,6 +253,25 @@ class snz_tb_cov extends snz_tb_sink;
     }
   endgroup
 
+  // FEC mode events of a die's own link layers. Codeword outcomes are those
+  // of counted flits, a NAK run is sampled when a flit takes it, and the
+  // replay queue holds its head run and the runs behind it.
+  covergroup cg_fec;
+    cp_kind: coverpoint fec_kind {
+      bins corrected_cw[]          = {[0:3]};
+      bins corrected_every_cw      = {4};
+      bins uncorrectable_cw[]      = {[5:8]};
+      bins nak_run_one             = {9};
+      bins nak_run_several         = {10};
+      bins replay_runs_several     = {11};
+      bins replay_queue_full       = {12};
+      bins timer_replay            = {13};
+      bins retrain_with_backlog    = {14};
+      bins link_down_with_backlog  = {15};
+      bins lane_correction_retrain = {16};
+    }
+  endgroup
+
   function new(snz_tb_cfg c);
     cfg       = c;
     cg_link   = new();
@@ -260,6 +285,7 @@ class snz_tb_cov extends snz_tb_sink;
     cg_flit   = new();
     cg_slot   = new();
     cg_replay = new();
+    cg_fec    = new();
     for (int d = 0; d < 2; d++) begin
       link_prev[d]          = 0;
       naks_prev[d]          = 0;
@@ -269,6 +295,11 @@ class snz_tb_cov extends snz_tb_sink;
       replay_first[d]       = 8'd0;
       replaying[d]          = 1'b0;
       stuck_prev[d]         = '0;
+      fec_runs_prev[d]      = 0;
+      fec_held_prev[d]      = 1'b0;
+      fec_up_prev[d]        = 1'b0;
+      fec_retrain_prev[d]   = 1'b0;
+      fec_lane_run_seen[d]  = 1'b0;
       for (int p = 0; p < 4; p++) begin
         ing_prev[d][p]         = 0;
         egr_prev[d][p]         = 0;
@@ -320,6 +351,11 @@ class snz_tb_cov extends snz_tb_sink;
   function void hit_parity(int unsigned which);
     parity_pin = which;
     cg_parity.sample();
+  endfunction
+
+  function void hit_fec(int unsigned which);
+    fec_kind = which;
+    cg_fec.sample();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -521,10 +557,57 @@ class snz_tb_cov extends snz_tb_sink;
     end
   endfunction
 
+  // FEC link layers of die d
+  function void fec(int unsigned d);
+    virtual snz_tb_die_if f;
+    int unsigned          runs;
+    f = dif[d];
+
+    // Codeword outcomes of counted flits
+    if (f.fec_counted === 1'b1) begin
+      for (int c = 0; c < 4; c++) begin
+        if (f.fec_corrected[c] === 1'b1) hit_fec(c);
+        if (f.fec_uncorrectable[c] === 1'b1) hit_fec(5 + c);
+      end
+      if (f.fec_corrected === 4'hf) hit_fec(4);
+    end
+
+    // NAK runs as flits take them
+    if (f.fec_nak_take === 1'b1) hit_fec(f.fec_nak_count == 9'd1 ? 9 : 10);
+
+    // Replay queue depth on each change
+    runs = f.fec_replay_runs;
+    if (runs != fec_runs_prev[d]) begin
+      if (runs >= 2) hit_fec(11);
+      if (runs == 16) hit_fec(12);
+      fec_runs_prev[d] = runs;
+    end
+
+    if (f.fec_timer_replay === 1'b1) hit_fec(13);
+
+    // Retrain or link down with held flits waiting
+    if (f.fec_retrain === 1'b1 && !fec_retrain_prev[d] && fec_held_prev[d]) hit_fec(14);
+    if (f.fec_link_up !== 1'b1 && fec_up_prev[d] && fec_held_prev[d]) hit_fec(15);
+
+    // A lane correction run followed by the retrain it requests
+    if (f.fec_lane_run === 1'b1) fec_lane_run_seen[d] = 1'b1;
+    if (f.fec_retrain === 1'b1 && !fec_retrain_prev[d] && fec_lane_run_seen[d]) hit_fec(16);
+    if (f.fec_retrain === 1'b1 || f.fec_link_up !== 1'b1) fec_lane_run_seen[d] = 1'b0;
+
+    fec_held_prev[d]    = f.fec_held === 1'b1;
+    fec_up_prev[d]      = f.fec_link_up === 1'b1;
+    fec_retrain_prev[d] = f.fec_retrain === 1'b1;
+  endfunction
+
   // A core reset returns the link and every port to their first state, and
   // is no transition of the state machines
   function void in_reset(int unsigned d);
-    link_prev[d] = 0;
+    link_prev[d]         = 0;
+    fec_runs_prev[d]     = 0;
+    fec_held_prev[d]     = 1'b0;
+    fec_up_prev[d]       = 1'b0;
+    fec_retrain_prev[d]  = 1'b0;
+    fec_lane_run_seen[d] = 1'b0;
     for (int p = 0; p < 4; p++) begin
       ing_prev[d][p] = 0;
       egr_prev[d][p] = 0;
@@ -543,6 +626,7 @@ class snz_tb_cov extends snz_tb_sink;
         ports(d);
         errors(d);
         lanes(d);
+        if (cfg.die_fec(d)) fec(d);
       end
     end
   endtask

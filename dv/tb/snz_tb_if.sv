@@ -65,6 +65,19 @@ interface snz_tb_die_if (
   logic [3:0][6:0] ing_event;
   logic [3:0][1:0] egr_event;
   logic            fatal;
+
+  // FEC link layer state, read only by the coverage
+  logic            fec_counted;
+  logic [3:0]      fec_corrected;
+  logic [3:0]      fec_uncorrectable;
+  logic            fec_nak_take;
+  logic [8:0]      fec_nak_count;
+  logic [4:0]      fec_replay_runs;
+  logic            fec_timer_replay;
+  logic            fec_held;
+  logic            fec_link_up;
+  logic            fec_retrain;
+  logic            fec_lane_run;
 endinterface
 
 // One link direction: the transmitting die's lanes and sideband, and the

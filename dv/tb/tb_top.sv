@@ -179,6 +179,24 @@ module tb_top #(
     assign die_if[d].egr_event  = 8'(u_dut.u_link_mgr.u_regs.i_egr_event);
     assign die_if[d].fatal      = u_dut.u_link_mgr.u_regs.i_fatal;
 
+`ifdef SNZ_TB_FEC
+    // FEC link layer state, for the coverage
+    if (DIE_FEC) begin : g_fec_probe
+      assign die_if[d].fec_counted       = u_dut.g_fec.u_link_rx.counted;
+      assign die_if[d].fec_corrected     = u_dut.g_fec.u_link_rx.pipe3_corrected_r;
+      assign die_if[d].fec_uncorrectable = u_dut.g_fec.u_link_rx.pipe3_uncorrectable_r;
+      assign die_if[d].fec_nak_take      = u_dut.g_fec.nak_take;
+      assign die_if[d].fec_nak_count     = u_dut.g_fec.nak.count;
+      assign die_if[d].fec_replay_runs   = 5'(u_dut.g_fec.u_link_tx.u_replay.head_valid_r)
+                                         + 5'(u_dut.g_fec.u_link_tx.u_replay.queue_count_r);
+      assign die_if[d].fec_timer_replay  = u_dut.g_fec.u_link_tx.timer_sent;
+      assign die_if[d].fec_held          = |u_dut.g_fec.u_link_rx.u_window.held_r;
+      assign die_if[d].fec_link_up       = u_dut.g_fec.u_link_rx.i_link_up;
+      assign die_if[d].fec_retrain       = u_dut.g_fec.u_link_rx.i_retrain;
+      assign die_if[d].fec_lane_run      = u_dut.u_link_mgr.lane_run;
+    end
+`endif
+
     // Lanes
     for (genvar l = 0; l < 68; l++) begin : g_lane
       if (l < LANES) begin : g_used
