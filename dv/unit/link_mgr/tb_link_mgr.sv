@@ -805,6 +805,93 @@ module tb_link_mgr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Counter maxima
+  // ---------------------------------------------------------------------------
+  // The counters cannot count to 0xFFFFFFFF in a simulation, so they are
+  // preloaded below it by a force of one clock, with no event in flight. The
+  // register assertions on the count step would fail on that jump, so they
+  // are off for the force and the clock after it. The model starts from the
+  // preloaded values, and the events then run every counter into saturation.
+  localparam longint unsigned COUNT_TOP = 64'hFFFF_FFFF;
+
+  function automatic longint unsigned saturated(longint unsigned value);
+    return (value > COUNT_TOP) ? COUNT_TOP : value;
+  endfunction
+
+  task automatic test_counter_maxima();
+    logic [FEC_COUNTS-1:0][31:0]          counts;
+    logic [DATA_LANES-1:0][31:0]          symbols;
+    logic [LINK_COUNTS-1:0][31:0]         links;
+    logic [31:0]                          value;
+    bit                                   lanes_valid [CODEWORDS];
+    int                                   lanes       [CODEWORDS];
+    bit                                   report;
+    int                                   lane;
+
+    test_name = "counter maxima";
+    set_threshold(0);
+    repeat (4) @(negedge clk);
+    counts  = g_side[0].u_mgr.u_regs.g_fec.u_fec_regs.count_r;
+    symbols = g_side[0].u_mgr.u_regs.g_fec.u_fec_regs.symbol_count_r;
+    links   = g_side[0].u_mgr.u_regs.link_count_r;
+    for (int c = 0; c < FEC_COUNTS; c++) begin
+      if ((c == CNT_MODE_MISMATCHES) || (c == CNT_LANE_CORRECTION_RUNS)) begin
+        continue;
+      end
+      counts[c]       = 32'(COUNT_TOP - 64'($urandom_range(0, 3)));
+      model_counts[c] = counts[c];
+    end
+    for (int l = 0; l < DATA_LANES; l++) begin
+      symbols[l]       = 32'(COUNT_TOP - 64'($urandom_range(0, 6)));
+      model_symbols[l] = symbols[l];
+    end
+    links[CNT_REPLAYS] = 32'(COUNT_TOP - 64'($urandom_range(0, 4)));
+    model_replays      = links[CNT_REPLAYS];
+
+    $assertoff;
+    force g_side[0].u_mgr.u_regs.g_fec.u_fec_regs.count_r = counts;
+    force g_side[0].u_mgr.u_regs.g_fec.u_fec_regs.symbol_count_r = symbols;
+    force g_side[0].u_mgr.u_regs.link_count_r = links;
+    @(negedge clk);
+    release g_side[0].u_mgr.u_regs.g_fec.u_fec_regs.count_r;
+    release g_side[0].u_mgr.u_regs.g_fec.u_fec_regs.symbol_count_r;
+    release g_side[0].u_mgr.u_regs.link_count_r;
+    @(negedge clk);
+    $asserton;
+
+    // Four corrected symbols on one lane in one flit, then random events
+    lane = $urandom_range(0, DATA_LANES - 1);
+    for (int c = 0; c < CODEWORDS; c++) begin
+      lanes_valid[c] = 1'b1;
+      lanes[c]       = lane;
+    end
+    drive_events(1'b1, lanes_valid, lanes, 1'b0, report);
+    repeat (40) random_flit(2, lane, 50, 1'b0, report);
+    repeat (8) @(negedge clk);
+
+    for (int c = 0; c < FEC_COUNTS; c++) begin
+      if ((c == CNT_MODE_MISMATCHES) || (c == CNT_LANE_CORRECTION_RUNS)) begin
+        continue;
+      end
+      reg_read(0, REG_FEC_COUNT + 12'(4 * c), value);
+      check(value == saturated(model_counts[c]),
+            $sformatf("FEC counter %0d: %08x, model %0d", c, value,
+                      model_counts[c]));
+    end
+    reg_read(0, REG_LINK_COUNT + 12'(4 * CNT_REPLAYS), value);
+    check(value == saturated(model_replays),
+          $sformatf("REPLAYS %08x, model %0d", value, model_replays));
+    for (int l = 0; l < DATA_LANES; l++) begin
+      reg_read(0, REG_CORRECTED_SYMBOLS + 12'(4 * l), value);
+      check(value == saturated(model_symbols[l]),
+            $sformatf("CORRECTED_SYMBOLS[%0d] %08x, model %0d", l, value, model_symbols[l]));
+    end
+    reg_read(0, REG_CORRECTED_SYMBOLS + 12'(4 * lane), value);
+    check(value == 32'hFFFF_FFFF, $sformatf("CORRECTED_SYMBOLS[%0d] saturated", lane));
+    set_threshold(256);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -843,6 +930,7 @@ module tb_link_mgr;
     test_scores();
     test_counters();
     test_clear_under_traffic();
+    test_counter_maxima();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_link_mgr failed");
