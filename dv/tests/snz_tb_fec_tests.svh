@@ -898,6 +898,67 @@ class snz_tb_fec_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Replay timer at its largest value
+  // ---------------------------------------------------------------------------
+  // REPLAY_TIMEOUT of die A and NAK_TIMEOUT of die B at 65535. One data flit
+  // is lost A->B, and so are the two flits of B that carry its found run and
+  // its NAK timer run, so only the replay timer of A recovers it, 65535 clocks
+  // after the last acknowledge progress, with the timer at its top value.
+  static task cov_fec_timer_max(snz_tb_env env);
+    counters_t   base [2];
+    counters_t   c [2];
+    longint      bad0 [2];
+    longint      replays0;
+    longint      lost_cycle;
+    longint      elapsed;
+    int unsigned seq;
+    string       label;
+    label = "cov_fec_timer_max";
+    expect_fec_build(env, label);
+    env.bring_up();
+    env.write_reg(0, REPLAY_TIMEOUT, 32'd65535);
+    env.write_reg(1, NAK_TIMEOUT, 32'd65535);
+    env.traffic(64, 512, 1, 20, 8);
+    for (int p = 0; p < env.cfg.ports; p++) env.drv[0][p].pkt_limit = 64'd1_000_000_000;
+    env.model.last_progress = snz_tb_cycle;
+    env.clocks(1500);
+
+    read_both(env, base);
+    for (int d = 0; d < 2; d++) bad0[d] = bad_flits(env, d);
+    replays0 = env.lmon[0].replays;
+    seq      = seq_add(next_seq(env, 0), 8);
+    env.lmon[1].lose_next(FLIT_NAK, 2);
+    env.lmon[0].lose_data(seq, 0);
+    wait_bad(env, 0, bad0[0] + 1, 10000, label);
+    lost_cycle = snz_tb_cycle;
+
+    // The first replay flit A->B
+    while (env.lmon[0].replays == replays0 && snz_tb_cycle - lost_cycle < 80000) idle_clocks(env, 16);
+    elapsed = snz_tb_cycle - lost_cycle;
+    $display("MEASURE %s: first replay %0d clocks after the loss", label, elapsed);
+    snz_tb_log::check(env.lmon[0].replays > replays0 && elapsed >= 65535 && elapsed <= 65535 + 1000,
+                      $sformatf("%s: first replay %0d clocks after the loss, expected 65535 to 66535", label,
+                                elapsed));
+    wait_bad(env, 1, bad0[1] + 2, 10000, label);
+    idle_clocks(env, 4000);
+    read_both(env, c);
+
+    expect_delta(c[0], base[0], 0, REPLAY_TIMEOUTS, 1, label);
+    expect_delta(c[0], base[0], 0, REPLAYS, 1, label);
+    expect_delta(c[0], base[0], 0, FLITS_REPLAYED, 1, label);
+    expect_delta(c[0], base[0], 0, SEL_NAKS_RECEIVED, 0, label);
+    expect_delta(c[0], base[0], 0, CRC_ERRORS, 2, label);
+    expect_delta(c[1], base[1], 1, SEL_NAKS_SENT, 2, label);
+    expect_delta(c[1], base[1], 1, CRC_ERRORS, 1, label);
+    expect_delta(c[1], base[1], 1, SEQ_ERRORS, 1, label);
+    expect_delta(c[1], base[1], 1, DUPLICATES, 0, label);
+    expect_no_retrain(env, c, label);
+    env.stop_traffic();
+    env.drain(300000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
@@ -914,6 +975,7 @@ class snz_tb_fec_tests;
       "fec_timer_behind":    fec_timer_behind(env);
       "fec_lane_flit":       fec_lane_flit(env);
       "fec_stuck_lane":      fec_stuck_lane(env);
+      "cov_fec_timer_max":   cov_fec_timer_max(env);
       default:               found = 1'b0;
     endcase
   endtask
