@@ -1139,12 +1139,17 @@ Clear under traffic      Four rounds of clears of a lane counter, FLITS_REPLAYED
                          while events arrive in most clocks. Each value read lies between
                          the events that the model counted after the write ended and those
                          after it began, and the register assertions check each clear clock
+Counter maxima           The seven FEC event counters, REPLAYS and every CORRECTED_SYMBOLS
+                         counter forced for one clock to 0 to 6 below 0xFFFFFFFF, with the
+                         assertions off for that clock and the next. Four symbols on one lane
+                         in one flit, then 40 random flits. Each counter reads the model's
+                         count capped at 0xFFFFFFFF
 =======================  =====================================================================
 
-With seed 1 the large build made 636 checks, with 122 lane correction
-runs and 58 retrains in the model, and the small build 657 checks, with 135
+With seed 1 the large build made 784 checks, with 122 lane correction
+runs and 58 retrains in the model, and the small build 709 checks, with 135
 runs and 65 retrains, and none failed (``make unit-link_mgr-large`` and
-``make unit-link_mgr-small``).
+``make unit-link_mgr-small`` with ``COVERAGE=1``).
 
 Five scratch copies of the link manager, each with one fault, were run once
 in the large build. Built as above, every copy failed. Four stopped at an
@@ -1167,8 +1172,8 @@ which was written for it. The last is seen only by the assertion
 ``snz_fsm_mode_mismatch_no_tag``, because the link goes down in either
 case and the latched tag is cleared before the next handshake.
 
-The testbench does not reach the counter maxima, and it does not cover the
-link manager in CRC mode.
+The testbench reaches the counter maxima only from a forced value, and it
+does not cover the link manager in CRC mode.
 
 12.5.4 FEC link layer unit testbench
 ------------------------------------
@@ -1540,8 +1545,7 @@ target merges the data files that the unit and top-level runs left in
 below 90 %, when a cover point bin is never hit, when a line of the data file
 cannot be read, or when an exclusion matches nothing. Every exclusion is a
 line of ``dv/coverage/exclusions.txt`` with its file, its lines and its
-reason. The file holds no exclusion, because both figures are above the
-target without one. CI runs its unit and top-level
+reason. The exclusions are listed in section 12.7.1. CI runs its unit and top-level
 tests with ``COVERAGE=1`` and reads their data files with ``make
 coverage-report COV_DIR=build``, so each testbench is built once (section
 12.6).
@@ -1583,7 +1587,21 @@ Covergroup           Bins
 ``cg_flit``          Slots used in a new data flit (1, 2 to 7, 8 to 13, 14).
 ``cg_slot``          Slot map start and end combinations and the end pointer of an end.
 ``cg_replay``        Flits replayed in one replay, from one to the full window.
+``cg_fec``           FEC builds, per die with FEC: a correction in each codeword and in
+                     all four codewords of one flit, an uncorrectable codeword of each
+                     index, NAK runs of one flit and of several flits as a flit takes
+                     them, two or more runs in the replay queue, a full replay queue
+                     (16 runs), a timer replay flit sent, RETRAIN or a link down entered
+                     with held flits waiting, and a lane correction run followed by the
+                     retrain that it requests.
 ===================  ==================================================================
+
+The FEC bins read the link layers of the die through hierarchical
+references in ``tb_top``: the codeword outcomes of the flits that
+``snz_link_rx_fec`` counts, the NAK run taken by the transmitter, the head
+and queued runs of ``snz_link_tx_fec_replay``, the timer replay sent, the
+held set of the receive window, and the lane correction run of the link
+manager.
 
 Two bins were reshaped because the specification cannot reach them as
 first written. A stream stops short of its far pool by less than one
@@ -1626,6 +1644,13 @@ cov_cont_full          Continuous-data mode, 512-byte packets, every far egress 
 cov_return_flit        Eight flits of die A ingress 0 sent with a CXSCRDRTN while    large, small
                        the upstream holds another credit. No control error, and
                        the port reaches STOP with every credit back
+cov_fec_timer_max      REPLAY_TIMEOUT of die A and NAK_TIMEOUT of die B at 65535.    large_fec,
+                       A data flit A->B is lost, and so are the two flits of B       small_fec
+                       that carry its found run and its NAK timer run. The first
+                       replay comes 65,535 to 66,535 clocks after the loss, with
+                       REPLAY_TIMEOUTS, REPLAYS and FLITS_REPLAYED 1 on A, two NAK
+                       runs sent by B and none received, no duplicate and no
+                       retrain
 =====================  ============================================================  ============
 
 ``make coverage JOBS=2`` was run once in full, in 4,244 s on the shared
@@ -1675,6 +1700,88 @@ branches, all covered by their unit testbench. The 31 uncovered lines are in ``s
 ``snz_link_tx`` (6), ``snz_lane_rx`` (4), ``snz_cxs_egress`` (2),
 ``snz_lane_align`` (2), ``snz_link_regs`` (2) and
 ``snz_cxs_ingress_activation`` (1). They have not been examined.
+
+12.7.1 FEC mode
+---------------
+
+The coverage of the FEC builds was measured twice, before and after the
+FEC cover points, the two tests below and the exclusions were added, with
+``make coverage-report`` (``COV_DIR`` as given below). Each report merges
+the data of the unit runs, the ``large`` and ``small`` runs and the runs of
+the four FEC builds. The unit, ``large`` and ``small`` runs come from
+``make coverage BUILD=build/cov JOBS=2`` on the tree before the change, and
+the FEC builds were then run instrumented with ``JOBS=2`` on the tree with
+the change (``make top-large_fec top-small_fec`` and ``scripts/run_top.sh``
+for the two mix builds). The ``before`` report leaves out the runs of
+``cov_fec_timer_max`` and uses the link manager runs of the earlier tree
+and no exclusion. The testbench of the change only reads the design, and
+eight ``large_fec`` tests run with both testbenches gave the same count for
+every RTL coverage point and every bin of the earlier covergroups.
+``make coverage`` has not been run in one piece on the present tree.
+
+The figures are given below.
+
+==============================  ===================  ===================  ==========
+Figure                          Before               After                Target
+==============================  ===================  ===================  ==========
+RTL lines                       1,728 of 1,770       1,732 of 1,761       90 %
+                                (97.6 %)             (98.4 %)
+RTL branches                    960 of 976           959 of 972           90 %
+                                (98.4 %)             (98.7 %)
+Cover point bins hit            131 of 131           148 of 148           every bin
+==============================  ===================  ===================  ==========
+
+The FEC files are listed below, as lines and then branches covered. The
+packages and the top level hold no coverage point of their own.
+
+===================================  ===================  ===================
+File                                 Before               After
+===================================  ===================  ===================
+``snz_fec_enc``                      18/18, 10/10         18/18, 10/10
+``snz_fec_dec``                      28/28, 20/20         28/28, 20/20
+``snz_link_tx_fec``                  58/67, 69/70         58/58, 70/70
+``snz_link_tx_fec_replay``           31/31, 42/42         31/31, 42/42
+``snz_link_rx_fec``                  41/41, 44/44         41/41, 44/44
+``snz_link_rx_fec_window``           26/26, 38/38         26/26, 38/38
+``snz_link_rx_fec_search``           32/32, 21/22         32/32, 20/20
+``snz_ram_2p``                       2/2, 5/6             2/2, 4/4
+``snz_link_fec_regs``                50/52, 20/20         52/52, 20/20
+``snz_link_lane_health``             22/22, 20/20         22/22, 20/20
+``snz_link_regs``                    199/203, 32/32       201/203, 32/32
+===================================  ===================  ===================
+
+The counter saturation of ``snz_link_fec_regs`` and of REPLAYS in
+``snz_link_regs`` is reached by the counter maxima test of the link manager
+testbench (section 12.5.3), and the replay timer at 65535 by
+``cov_fec_timer_max``. The exclusions below cover the remaining FEC lines
+and branches.
+
+=================================  =======  ===============================================
+File                               Lines    Reason
+=================================  =======  ===============================================
+``snz_link_tx_fec``                66-74    ``payload_cover`` is the constant function of
+                                            a localparam and runs at elaboration only
+``snz_ram_2p``                     121      The read and write of one entry in a clock,
+                                            which the receive window never issues (its
+                                            proof and ``snz_link_rx_fec_no_collision_a``)
+``snz_link_rx_fec_search``         106      The arm of a parameter test for a held set
+                                            of one group, which no build has
+=================================  =======  ===============================================
+
+Every bin of ``cg_fec`` is hit by tests that existed before it, in the
+data of the ``before`` column. The lane correction retrain is hit by
+``fec_registers`` in both FEC builds only, because ``fec_stuck_lane`` fails
+in ``large_fec`` (section 10.1) and a failing run leaves no coverage data.
+Two or more runs in the replay queue and a full queue are hit by
+``fec_queue_full`` only, and a link down with held flits by
+``fec_link_down_backlog`` only.
+
+The 29 RTL lines still uncovered are outside the FEC files: default arms of
+state machines in ``snz_cxs_egress``, ``snz_cxs_ingress_activation``,
+``snz_lane_align``, ``snz_lane_rx`` and ``snz_link_fsm`` (11), the function
+``legal_move`` of an assertion in ``snz_link_fsm`` (10), the saturation of
+the 16-bit port counters in ``snz_link_regs`` (2) and the constant function
+``payload_cover`` of ``snz_link_tx`` (6). They are not excluded.
 
 12.8 Formal proofs
 ==================
