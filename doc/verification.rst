@@ -1704,20 +1704,23 @@ branches, all covered by their unit testbench. The 31 uncovered lines are in ``s
 12.7.1 FEC mode
 ---------------
 
-The coverage of the FEC builds was measured twice, before and after the
-FEC cover points, the two tests below and the exclusions were added, with
-``make coverage-report`` (``COV_DIR`` as given below). Each report merges
-the data of the unit runs, the ``large`` and ``small`` runs and the runs of
-the four FEC builds. The unit, ``large`` and ``small`` runs come from
-``make coverage BUILD=build/cov JOBS=2`` on the tree before the change, and
-the FEC builds were then run instrumented with ``JOBS=2`` on the tree with
-the change (``make top-large_fec top-small_fec`` and ``scripts/run_top.sh``
-for the two mix builds). The ``before`` report leaves out the runs of
-``cov_fec_timer_max`` and uses the link manager runs of the earlier tree
-and no exclusion. The testbench of the change only reads the design, and
-eight ``large_fec`` tests run with both testbenches gave the same count for
-every RTL coverage point and every bin of the earlier covergroups.
-``make coverage`` has not been run in one piece on the present tree.
+The coverage of the FEC builds was measured before and after the FEC cover
+points, the counter maxima test, ``cov_fec_timer_max`` and the exclusions
+were added, each time with ``make coverage-report`` over a folder that links
+the data files of the runs below. The unit, ``large`` and ``small`` runs
+come from ``make coverage BUILD=build/cov JOBS=2`` on the tree before the
+change, in which every one of them passed. The four FEC builds were then run
+instrumented with ``JOBS=2`` on the tree with the change (``make
+top-large_fec top-small_fec`` and ``scripts/run_top.sh`` for the two mix
+builds), and so was the link manager testbench in both builds. Of the 68
+FEC-build runs 67 passed, and ``fec_stuck_lane`` failed in ``large_fec``
+(section 10.1). ``cov_fec_timer_max`` sent its first replay 65,680 clocks
+after the loss in both builds. The ``before`` report leaves out the runs of
+``cov_fec_timer_max``, takes the link manager runs of the earlier tree and
+has no exclusion. The changed testbench only reads the design, and eight
+``large_fec`` tests run with both testbenches gave the same count for every
+RTL coverage point and every bin of the earlier covergroups. ``make
+coverage`` has not been run in one piece on the present tree.
 
 The figures are given below.
 
@@ -1769,8 +1772,8 @@ File                               Lines    Reason
 =================================  =======  ===============================================
 
 Every bin of ``cg_fec`` is hit by tests that existed before it, in the
-data of the ``before`` column. The lane correction retrain is hit by
-``fec_registers`` in both FEC builds only, because ``fec_stuck_lane`` fails
+data of the ``before`` column. The lane correction retrain is hit only by
+``fec_registers``, in both FEC builds, because ``fec_stuck_lane`` fails
 in ``large_fec`` (section 10.1) and a failing run leaves no coverage data.
 Two or more runs in the replay queue and a full queue are hit by
 ``fec_queue_full`` only, and a link down with held flits by
