@@ -10,25 +10,9 @@ known failures, which do not fail CI.
 10.1 Failing tests
 ==================
 
-A test that fails is listed in ``dv/tests/known_failures.txt`` and here,
-one row for each failing seed, with its reason. The failing tests are given
-below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - fec_stuck_lane, large_fec, seed 1
-     - Eleven checks of the lane monitor fail. In the replay after the lane
-       correction retrain, die A sends flits 434 to 444 again, and the lane
-       monitor had seen acknowledge 444 on the B->A lanes more than 96 clocks
-       before. The run fails the same way (1,894,407 checks passed, 11
-       failed) with the testbench of the tree before the FEC cover points.
-       Whether die A dropped the acknowledging flits at the start of the
-       retrain or the check is too strict across a retrain has not been
-       examined. The failing run leaves no coverage data.
+No test of ``make test`` fails, and ``dv/tests/known_failures.txt`` lists
+none. A test that fails is listed there and here, one row for each failing
+seed, with its reason.
 
 10.2 Targets and sign-off
 =========================
@@ -111,9 +95,6 @@ shortfalls below.
        figures of section 12.7.1 merge the unit, large and small runs of the
        tree before the FEC cover points with the FEC-build runs of the
        present tree.
-   * - Lane correction retrain bin
-     - Hit only by fec_registers. fec_stuck_lane is the test that should
-       reach it under traffic, and it fails in large_fec (section 10.1).
 
 10.3 Features and tests not yet built
 =====================================
