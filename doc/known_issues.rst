@@ -92,7 +92,7 @@ rows cover every unit, including those whose layout meets sign-off.
 The other five proofs of make formal are unbounded.
 
 The coverage of the FEC builds meets its targets (section 12.7.1), with the
-shortfalls below.
+shortfall below.
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +100,6 @@ shortfalls below.
 
    * - Item
      - Reason
-   * - make coverage, one run
-     - make coverage has not been run in one piece on the present tree. The
-       figures of section 12.7.1 merge the unit, large and small runs of the
-       tree before the FEC cover points with the FEC-build runs of the
-       present tree.
    * - Lane correction retrain bin
      - Hit only by fec_registers. fec_stuck_lane is the test that should
        reach it under traffic, and it fails in large_fec (section 10.1).

@@ -1720,7 +1720,11 @@ after the loss in both builds. The ``before`` report leaves out the runs of
 has no exclusion. The changed testbench only reads the design, and eight
 ``large_fec`` tests run with both testbenches gave the same count for every
 RTL coverage point and every bin of the earlier covergroups. ``make
-coverage`` has not been run in one piece on the present tree.
+coverage BUILD=build/cov JOBS=2`` was then run in one piece on the present
+tree, starting from the compiled testbenches of these runs, in 42 minutes.
+It made 329 runs, of which 328 passed and ``fec_stuck_lane`` failed as a
+listed known failure, and its report gave the figures of the ``after``
+column.
 
 The figures are given below.
 
