@@ -346,10 +346,10 @@ No.   Failing case                                  Severity  Fix               
 17    The receive replay buffer in two one-port     Low       The buffer is built from 1R1W register-file macros  Top test fec_backlog_replay (large_fec
       banks by sequence parity. Flit 13 is read               behind the two-port wrapper snz_ram_2p. Section     and small_fec: a second loss and
       for delivery while the replay of 21 arrives             13.9.3                                              duplicates during the drain, no
-      and must be written to the same bank. Any                                                                   assertion), passed. Synthesis with the
-      bank count collides for a write at a                                                                        macros not yet run (section 10.3)
-      distance from the read that is a multiple of
-      the bank count
+      and must be written to the same bank. Any                                                                   assertion), passed. make synth-unit of
+      bank count collides for a write at a                                                                        snz_link_rx_fec with 58 and 29 macros
+      distance from the read that is a multiple of                                                                (+95.7 ps and +126.3 ps) and make
+      the bank count                                                                                              synth-fec (+44.3 ps), passed
 18    A FEC build linked to a released adapter      Low       Only FEC builds check the mode, in flag bit 3 of    Top test fec_mode_mismatch (large_mix
       sees mode 0 and takes the link down with the            the HELLO, which released adapters ignore. The FEC  and small_mix: MODE_MISMATCHES 44 then
       new cause. The released adapter has no mode             build goes down on every HELLO of the other mode    90 and LINK_DOWNS 45 then 90 on the FEC

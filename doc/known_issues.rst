@@ -62,10 +62,6 @@ rows cover every unit, including those whose layout meets sign-off.
        parameters allow, the small build, has 272,052 cells, above the 40,000
        cells that a layout here can route, and no machine here can route it
        whole. Its make synth-unit timing (section 11.5) stands in for layout.
-   * - make synth-fec, large FEC build
-     - Not run. Only the shell of the FEC top level and the link steps on
-       stand-in unit netlists were run (section 11.6.1), so the FEC build
-       has no timing figure.
    * - Gate-level simulation, large build
      - The large-build netlist has not been simulated.
    * - Formal depth, packer proof
@@ -114,7 +110,6 @@ The missing features and tests are listed below.
      - FEC mode is built and its top-level tests pass (section 12.3.8), and
        the steps below have not been made:
 
-       * ``make synth-fec`` has no result yet (section 10.2).
        * The FEC link layers ``snz_link_tx_fec`` and ``snz_link_rx_fec`` have
          no layout.
        * The seed regression (``make regress``) has not been run on the FEC

@@ -1355,7 +1355,11 @@ Counter maxima           The seven FEC event counters, REPLAYS and every CORRECT
                          count capped at 0xFFFFFFFF
 =======================  =====================================================================
 
-LINKMGR_RESULTS
+With seed 1 the large build made 788 checks, with 122 lane correction runs
+and 58 retrains in the model, and the small build 713 checks, with 135 runs
+and 65 retrains, and none failed (``make unit-link_mgr-large`` and ``make
+unit-link_mgr-small``). In both builds the PRBS step of sides 0 and 1 lasted
+323 clocks, and each of the 73 stays in LINK_DOWN lasted 65 clocks.
 
 Five scratch copies of the link manager, each with one fault, were run once
 in the large build. Built as above, every copy failed. Four stopped at an
