@@ -906,8 +906,9 @@ with the testbench's PHY delay of CRC mode, so FEC mode covers the same PHY.
 The targets of sections 2.8 and 12.4 stay as they are and are measured on
 ``FEC = 0`` builds. Top-level tests fec_f1 to fec_f4 measure F1 to F4 in
 ``make top-large_fec`` and ``make top-small_fec``, and section 12.3.8 gives
-the figures. Section 11.5 gives the synthesis timing of the encoder and the
-decoder, and section 10.3 lists the synthesis and layout runs of FEC mode
+the figures. Section 11.5 gives the unit synthesis timing of the FEC units,
+section 11.6.1 that of the large FEC build, and section 11.9.4 the layouts of
+the encoder and the decoder. Section 10.3 lists the layout runs of FEC mode
 that have not been made.
 
 13.13 Verification
