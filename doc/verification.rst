@@ -1649,6 +1649,20 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - In all
      - Other load on the machine
    * - Present
+     - 6 of 8, ``JOBS=6``
+     - 1,338 s
+     - 218 s
+     - 1,556 s
+     - The timing step of ``make synth-fec`` in the first eight minutes
+   * - Before the FEC window proofs, the FEC cover points and the last
+       mutant check
+     - 2
+     - 3,296 s
+     - 779 s, stopped at the mutant that survived
+     - 4,075 s, without the coverage report
+     - A layout on five threads, unit synthesis runs and testbench builds on
+       the other six cores
+   * - Before FEC mode was wired into the top level
      - 8
      - 518 s
      - 138 s
@@ -1706,19 +1720,26 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 4,179 s
      - One synthesis run on the other six cores
 
-The present run passed with 244 passed and 0 failed, 8 of 8 proofs, 28
-mutants killed, 1 equivalent and 2 waived, and coverage of 1,434 of 1,465
-lines (97.9 %), 699 of 712 branches (98.2 %) and 131 of 131 bins. The run
-before the FEC units had 242 passed and coverage of 1,388 of 1,419 lines and
-669 of 682 branches, and the two runs before the self-test and the format
-check had 240 passed. The present run took less time than the one before it
-on the same machine, which had other work on it, so the run times are only a
-rough guide. The present tree has not been run on two cores. Its additions
-since the two-core run, the self-test and the FEC unit testbench in two
-builds each and the format check, took under five minutes of wall time at
-three jobs on eight cores, so the two-core run is expected to stay well
-inside the limit. The CI service ran the tree before the unit build change in
-1,690 s.
+The present run passed with 329 passed and 0 failed, 12 of 12 proofs, 44
+mutants killed, 1 equivalent and 2 waived, and coverage of 1,732 of 1,761
+lines (98.4 %), 957 of 970 branches (98.7 %) and 148 of 148 bins. Its CPU
+affinity held six of the machine's eight cores, so ``.ci/run`` chose
+``JOBS=6``. The two-core run was made on the tree with every FEC test of
+``make test`` but before the FEC window proofs, the FEC cover points, the
+counter maxima and state timer checks of the link manager testbench and
+``cov_fec_timer_max``. It stopped after the mutants, because M45 survived its
+test then, so its coverage report, about a minute, did not run. Its 327 runs
+passed and 10 of 10 proofs. The additions since then took, in the present
+run, 39 s and 25 s for the two new proofs and 181 s and 86 s for the two
+runs of ``cov_fec_timer_max``, so the present tree is expected to take under
+80 minutes on two cores, which has not been measured. The run before FEC mode was wired into the top
+level passed with 244 passed, 8 of 8 proofs, 28 mutants killed, 1
+equivalent and 2 waived, and coverage of 1,434 of 1,465 lines and 699 of 712
+branches. The run before the FEC units had 242 passed and coverage of 1,388
+of 1,419 lines and 669 of 682 branches, and the two runs before the
+self-test and the format check had 240 passed. Runs on a machine with other
+work on it are only a rough guide. The CI service ran the tree before the
+unit build change in 1,690 s.
 
 Three changes took the two-core run from 6,649 s to 4,014 s. Each unit
 mutant now starts from the object folder of the product's unit build and
@@ -2290,25 +2311,18 @@ branches, all covered by their unit testbench. The 31 uncovered lines are in ``s
 
 The coverage of the FEC builds was measured before and after the FEC cover
 points, the counter maxima test, ``cov_fec_timer_max`` and the exclusions
-were added, each time with ``make coverage-report`` over a folder that links
-the data files of the runs below. The unit, ``large`` and ``small`` runs
-come from ``make coverage BUILD=build/cov JOBS=2`` on the tree before the
-change, in which every one of them passed. The four FEC builds were then run
-instrumented with ``JOBS=2`` on the tree with the change (``make
-top-large_fec top-small_fec`` and ``scripts/run_top.sh`` for the two mix
-builds), and so was the link manager testbench in both builds. Of the 68
-FEC-build runs 67 passed, and ``fec_stuck_lane`` failed in ``large_fec``
-(section 10.1). ``cov_fec_timer_max`` sent its first replay 65,680 clocks
-after the loss in both builds. The ``before`` report leaves out the runs of
-``cov_fec_timer_max``, takes the link manager runs of the earlier tree and
-has no exclusion. The changed testbench only reads the design, and eight
-``large_fec`` tests run with both testbenches gave the same count for every
-RTL coverage point and every bin of the earlier covergroups. ``make
-coverage BUILD=build/cov JOBS=2`` was then run in one piece on the present
-tree, starting from the compiled testbenches of these runs, in 42 minutes.
-It made 329 runs, of which 328 passed and ``fec_stuck_lane`` failed as a
-listed known failure, and its report gave the figures of the ``after``
-column.
+were added. The ``before`` column is ``make coverage-report`` over a folder
+that links the data files of ``make coverage BUILD=build/cov JOBS=2`` on the
+tree before the change (unit, ``large`` and ``small`` runs) with instrumented
+runs of the four FEC builds, without ``cov_fec_timer_max``, the new link
+manager checks and the exclusions. Those FEC runs were made before the lane
+monitor fix of section 12.2, so fec_stuck_lane failed in them and left no
+data. The changed testbench only reads the design, and eight ``large_fec``
+tests run with both testbenches gave the same count for every RTL coverage
+point and every bin of the earlier covergroups. The ``after`` column is the
+coverage report of the present CI run (``.ci/run``, section 12.6.2), in
+which all 329 runs passed. ``cov_fec_timer_max`` sent its first replay
+65,680 clocks after the loss in both builds.
 
 The figures are given below.
 
@@ -2317,7 +2331,7 @@ Figure                          Before               After                Target
 ==============================  ===================  ===================  ==========
 RTL lines                       1,728 of 1,770       1,732 of 1,761       90 %
                                 (97.6 %)             (98.4 %)
-RTL branches                    960 of 976           959 of 972           90 %
+RTL branches                    960 of 976           957 of 970           90 %
                                 (98.4 %)             (98.7 %)
 Cover point bins hit            131 of 131           148 of 148           every bin
 ==============================  ===================  ===================  ==========
@@ -2330,7 +2344,7 @@ File                                 Before               After
 ===================================  ===================  ===================
 ``snz_fec_enc``                      18/18, 10/10         18/18, 10/10
 ``snz_fec_dec``                      28/28, 20/20         28/28, 20/20
-``snz_link_tx_fec``                  58/67, 69/70         58/58, 70/70
+``snz_link_tx_fec``                  58/67, 69/70         58/58, 68/68
 ``snz_link_tx_fec_replay``           31/31, 42/42         31/31, 42/42
 ``snz_link_rx_fec``                  41/41, 44/44         41/41, 44/44
 ``snz_link_rx_fec_window``           26/26, 38/38         26/26, 38/38
@@ -2360,9 +2374,11 @@ File                               Lines    Reason
 =================================  =======  ===============================================
 
 Every bin of ``cg_fec`` is hit by tests that existed before it, in the
-data of the ``before`` column. The lane correction retrain is hit only by
-``fec_registers``, in both FEC builds, because ``fec_stuck_lane`` fails
-in ``large_fec`` (section 10.1) and a failing run leaves no coverage data.
+data of the ``before`` column. There the lane correction retrain was hit
+only by ``fec_registers``, in both FEC builds, because fec_stuck_lane had
+failed. The ``before`` branch count of ``snz_link_tx_fec`` is of the RTL
+before its covered bits were registered (section 11.5), which removed two
+branches.
 Two or more runs in the replay queue and a full queue are hit by
 ``fec_queue_full`` only, and a link down with held flits by
 ``fec_link_down_backlog`` only.

@@ -144,11 +144,11 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not routed, its router over 24 GB (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,308 checks | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
-| RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 97.9 %, 98.2 %, 131 of 131 | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
+| RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 98.4 %, 98.7 %, 148 of 148, all builds merged, FEC builds included | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
-| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 656 s; two cores: 4,014 s (tree before the self-test, the FEC unit testbench and the format check) | | `.ci/run` |
+| CI run time | about half an hour on eight cores, well inside 120 minutes on two | six of eight cores: 1,556 s; two cores: 4,075 s up to the mutants, on the tree before the FEC window proofs and cover points (section 12.6.2) | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
 The two directions of the link are measured separately, and the figures
@@ -255,9 +255,10 @@ them. The top-level testbench is compiled with generated functions split at
 1,000 statements and its start-up code unoptimized, which took the large
 build's compile from 2,573 s to 610 s of CPU time. Mutants start from the
 product's own builds and compile only what their change touches. In a fresh
-clone with an empty home folder, the run of this tree took 656 s on eight
-cores (518 s for lint, elaboration, tests and proofs), passing. The tree
-before the testbench self-test, the FEC unit testbench and the format check
-took 4,014 s restricted
-to two cores with `taskset` (3,040 s), passing (section 12.6 of the
-datasheet).
+clone with an empty home folder, the run of this tree took 1,556 s on six of
+the machine's eight cores (1,338 s for lint, elaboration, tests and proofs),
+passing. A run restricted to two cores with `taskset`, on the tree before
+the FEC window proofs, the FEC cover points and two link manager checks,
+took 3,296 s for lint, elaboration, tests and proofs and 4,075 s up to the
+end of the mutants, where it stopped on a mutant that the link manager
+testbench did not yet catch (section 12.6 of the datasheet).
