@@ -963,7 +963,9 @@ builds. Every run passed: 34 in ``large_fec``, 30 in ``small_fec``, one in
 each mix build and one in each ``FEC = 0`` build. The table gives the figures
 that the runs print on their ``MEASURE`` and ``TARGET`` lines, A->B first
 where a figure is given for each direction. A test listed as passed prints
-no figure.
+no figure. The CI run of section 12.6.2 passed every run of the
+FEC builds, 35 in ``large_fec`` and 31 in ``small_fec`` with
+``cov_fec_timer_max``, and gave the same F1 to F4 figures.
 
 An earlier run of the same lists failed fec_stuck_lane with "replayed flit
 434 was acknowledged (444) more than 96 clocks before". The fault was in the

@@ -169,7 +169,7 @@ F2 and F3 is measured in the same run, and it carried 81.25 % in every run.
 | F3 Data flits replayed per bad data flit | at most 1.5 | 1.000, 0.977 | 1.000, 1.040 | `make top-large_fec`, `make top-small_fec` (top test `fec_f3`) |
 | F4 CXS ingress to lane output, idle link | at most 12 clocks | 11 | not specified | `make top-large_fec` (top test `fec_f4`) |
 | F4 Lane input to CXS egress, idle link | at most 15 clocks | 14 | not specified | `make top-large_fec` (top test `fec_f4`) |
-| Top-level runs of the FEC tests: made, passed, failed | every run passes | 34, 34, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 30, 30, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix` |
+| Top-level runs of the FEC builds in CI: made, passed, failed | every run passes | 35, 35, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 31, 31, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `.ci/run` (`make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix`) |
 | Clock of every FEC unit, before placement, slow corner | 600 MHz | met by the encoder (+150.7 ps), the decoder (+128.0 ps), the link layers (+60.2 ps, +95.7 ps) and the packer with 13 slots (+9.3 ps) | met by the decoder, the link layers (+52.8 ps, +126.3 ps) and the packer (+150.7 ps) | `make synth-unit UNIT=<module> UNIT_PARAMS=...` (section 11.5) |
 | Clock of the whole large FEC build, before placement, slow corner | 600 MHz | +44.3 ps, units linked, 2,029,458 cells and 138 macros (section 11.6.1) | | `make synth-fec` |
 | Layout of the FEC encoder and decoder, whole: every net routed, no DRC violation, no negative setup or hold slack at both corners | passes | encoder passed (+21.9 ps setup at the slow corner, +26.4 ps hold at the fast corner), decoder passed (+72.2 ps, +21.2 ps) | | `make pnr` |
