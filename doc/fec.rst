@@ -633,7 +633,12 @@ carries only payload bytes is found only under traffic, as in CRC mode
 nonzero byte on it.
 
 In the small build a lane carries four symbols of each codeword, so a dead
-lane makes flits bad and is found by the bad-flit run rule of section 4.6.
+lane makes flits bad and the link retrains by the rules of CRC mode. Under
+traffic at the reset thresholds the head replays without progress (section
+13.6.5) reach ``retrain_threshold`` long before ``bad_flit_threshold``
+flits in a row turn bad, so the bad-flit run of section 4.6 starts the
+retrain only with a lower ``bad_flit_threshold`` or a higher
+``retrain_threshold``.
 
 13.8 Mode in the handshake
 ==========================
@@ -1044,6 +1049,13 @@ they run. Sections 12.1.1 and 12.3.6 to 12.3.8 give their seeds and results.
        payload slots (findings 15 and 20).
      - One retrain, LANE_CORRECTION_RUNS 1, BAD_FLIT_RUNS unchanged, the
        spare mapped, no loss.
+   * - fec_stuck_lane_small
+     - small_fec
+     - Logical lane 5 (bytes 20 to 23 of each beat, in payload slots 0, 4, 8
+       and 12) stuck at 0 in mid-traffic of data flits that fill all 13
+       payload slots, with no idle flit between them (section 13.7).
+     - One retrain by the replays without progress, BAD_FLIT_RUNS and
+       LANE_CORRECTION_RUNS unchanged, the spare mapped, no loss.
    * - fec_mode_mismatch
      - large_mix, small_mix
      - A FEC build (die A) against a ``FEC = 0`` build (die B, finding 18).

@@ -856,6 +856,12 @@ fec_stuck_lane         Logical lane 40 A->B stuck at 0 under 13-slot data flits 
                        LANE_CORRECTION_RUNS 1 and the interrupt on die B,
                        BAD_FLIT_RUNS unchanged, the spare mapped (findings 15
                        and 20)
+fec_stuck_lane_small   Logical lane 5 A->B stuck at 0 under 13-slot data flits       small_fec,
+                       with no idle flit between them. The lane carries four         seed 1
+                       symbols of each codeword, so data flits turn bad. One
+                       retrain on each die by the replays without progress,
+                       BAD_FLIT_RUNS and LANE_CORRECTION_RUNS unchanged, the
+                       spare mapped
 =====================  ============================================================  ==============
 
 12.3.7 FEC mode, backlog, resets, registers and targets

@@ -820,6 +820,66 @@ class snz_tb_fec_tests;
     env.final_checks();
   endtask
 
+  // Small build: logical lane 5 (bytes 20 to 23 of each beat, in payload
+  // slots 0, 4, 8 and 12) stuck at 0 under saturating traffic of full data
+  // flits. The lane carries four symbols of each codeword, so data flits turn
+  // bad. At the reset thresholds the head replays without progress reach
+  // retrain_threshold long before 512 bad flits in a row, and the retrain
+  // maps a spare.
+  static task fec_stuck_lane_small(snz_tb_env env);
+    counters_t   base [2];
+    counters_t   c [2];
+    bit [67:0]   failing [2];
+    int unsigned lane;
+    longint      start_cycle;
+    bit          done;
+    string       label;
+    label = "fec_stuck_lane_small";
+    expect_fec_build(env, label);
+    snz_tb_log::check(env.cfg.is_small, $sformatf("%s: small build only", label));
+    env.bring_up();
+    for (int d = 0; d < 2; d++) failing[d] = '0;
+
+    env.traffic(208, 208, 1, 0, 0);
+    env.add_packets(64'd1_000_000_000);
+    env.clocks(2000);
+    read_both(env, base);
+    lane             = env.lmon[0].used[5];
+    failing[0][lane] = 1'b1;
+    env.pif[0].stuck[lane]       = 1'b1;
+    env.pif[0].stuck_value[lane] = 1'b0;
+    snz_tb_log::info($sformatf("%s: physical lane %0d (logical 5) A->B stuck at 0", label, lane));
+
+    start_cycle = snz_tb_cycle;
+    done        = 1'b0;
+    while (!done && snz_tb_cycle - start_cycle < 60000) begin
+      env.clocks(16);
+      done = env.lmon[0].data_breaks >= 1 && env.lmon[0].in_data && env.lmon[1].in_data;
+    end
+    snz_tb_log::check(done, $sformatf("%s: no retrain within 60000 clocks of the stuck lane", label));
+    env.clocks(3000);
+    env.stop_traffic();
+    env.drain(300000);
+
+    read_both(env, c);
+    for (int d = 0; d < 2; d++) begin
+      expect_delta(c[d], base[d], d, RETRAINS, 1, label);
+      expect_delta(c[d], base[d], d, LINK_DOWNS, 0, label);
+      expect_delta(c[d], base[d], d, BAD_FLIT_RUNS, 0, label);
+      expect_delta(c[d], base[d], d, LANE_RUNS, 0, label);
+      snz_tb_log::check(env.lmon[d].data_breaks == 1, $sformatf("%s %s: %0d break(s) in data, expected one", label,
+                                                                env.lmon[d].name, env.lmon[d].data_breaks));
+      snz_tb_tests::expect_map(env, d, failing[d], label);
+    end
+    snz_tb_log::check(c[1][UNCORRECTABLE] > base[1][UNCORRECTABLE],
+                      $sformatf("%s: die B UNCORRECTABLE_FLITS did not rise", label));
+    snz_tb_log::check(c[0][REPLAYS] - base[0][REPLAYS] > RETRAIN_DEFAULT,
+                      $sformatf("%s: die A REPLAYS rose by %0d, the retrain needs more than %0d", label,
+                                c[0][REPLAYS] - base[0][REPLAYS], RETRAIN_DEFAULT));
+    snz_tb_tests::expect_map_regs(env, failing, label);
+    env.final_checks();
+  endtask
+
   // Findings 15 and 20, large build: logical lane 40 (bytes 160 to 163, in
   // payload slot 9) stuck at 0 under traffic of full data flits with idle
   // flits between them. The lane correction rule retrains and maps a spare.
@@ -975,6 +1035,7 @@ class snz_tb_fec_tests;
       "fec_timer_behind":    fec_timer_behind(env);
       "fec_lane_flit":       fec_lane_flit(env);
       "fec_stuck_lane":      fec_stuck_lane(env);
+      "fec_stuck_lane_small": fec_stuck_lane_small(env);
       "cov_fec_timer_max":   cov_fec_timer_max(env);
       default:               found = 1'b0;
     endcase
