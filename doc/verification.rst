@@ -970,8 +970,10 @@ each mix build and one in each ``FEC = 0`` build. The table gives the figures
 that the runs print on their ``MEASURE`` and ``TARGET`` lines, A->B first
 where a figure is given for each direction. A test listed as passed prints
 no figure. The CI run of section 12.6.2 passed every run of the
-FEC builds, 35 in ``large_fec`` and 31 in ``small_fec`` with
-``cov_fec_timer_max``, and gave the same F1 to F4 figures.
+FEC builds, 35 in ``large_fec`` and 32 in ``small_fec`` with
+``cov_fec_timer_max`` and ``fec_stuck_lane_small``, and gave the same F1 to
+F4 figures. ``fec_stuck_lane_small`` was added after the runs of the table
+and gave the figures in its row in a run of its own.
 
 An earlier run of the same lists failed fec_stuck_lane with "replayed flit
 434 was acknowledged (444) more than 96 clocks before". The fault was in the
@@ -1013,6 +1015,9 @@ fec_timer_behind       1 replay timer expiry, 1 flit replayed, at  Not run
 fec_lane_flit          Passed, seeds 1 and 2                       Passed, seeds 1 and 2
 fec_stuck_lane         Retrain after 68 data flits (884 slots)     Not run
                        and 28 idle flits with the lane stuck
+fec_stuck_lane_small   Not run                                     One retrain, REPLAYS 5 on die A, 193
+                                                                   uncorrectable flits on die B, BAD_FLIT_RUNS
+                                                                   unchanged
 fec_lost_head_replay   REPLAY_TIMEOUTS 3, RETRAINS 1 and           REPLAY_TIMEOUTS 3, RETRAINS 1 and
                        FLITS_REPLAYED 66 on die A, DUPLICATES 61   FLITS_REPLAYED 21 on die A, DUPLICATES 16
                        on die B                                    on die B
@@ -1657,6 +1662,12 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - In all
      - Other load on the machine
    * - Present
+     - 8
+     - 1,117 s
+     - 146 s
+     - 1,263 s
+     - None
+   * - Before the small-build stuck lane test
      - 6 of 8, ``JOBS=6``
      - 1,338 s
      - 218 s
@@ -1728,16 +1739,16 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 4,179 s
      - One synthesis run on the other six cores
 
-The present run passed with 329 passed and 0 failed, 12 of 12 proofs, 44
+The present run passed with 330 passed and 0 failed, 12 of 12 proofs, 44
 mutants killed, 1 equivalent and 2 waived, and coverage of 1,732 of 1,761
-lines (98.4 %), 957 of 970 branches (98.7 %) and 148 of 148 bins. Its CPU
-affinity held six of the machine's eight cores, so ``.ci/run`` chose
-``JOBS=6``. The two-core run was made on the tree with every FEC test of
+lines (98.4 %), 957 of 970 branches (98.7 %) and 148 of 148 bins. The run
+before it had the same results with 329 runs, and its CPU affinity held six
+of the machine's eight cores, so ``.ci/run`` chose ``JOBS=6``. The two-core run was made on the tree with every FEC test of
 ``make test`` but before the FEC window proofs, the FEC cover points, the
 counter maxima and state timer checks of the link manager testbench and
 ``cov_fec_timer_max``. It stopped after the mutants, because M45 survived its
 test then, so its coverage report, about a minute, did not run. Its 327 runs
-passed and 10 of 10 proofs. The additions since then took, in the present
+passed and 10 of 10 proofs. The additions since then took, in the six-core
 run, 39 s and 25 s for the two new proofs and 181 s and 86 s for the two
 runs of ``cov_fec_timer_max``, so the present tree is expected to take under
 80 minutes on two cores, which has not been measured. The run before FEC mode was wired into the top
@@ -2329,7 +2340,7 @@ data. The changed testbench only reads the design, and eight ``large_fec``
 tests run with both testbenches gave the same count for every RTL coverage
 point and every bin of the earlier covergroups. The ``after`` column is the
 coverage report of the present CI run (``.ci/run``, section 12.6.2), in
-which all 329 runs passed. ``cov_fec_timer_max`` sent its first replay
+which all 330 runs passed. ``cov_fec_timer_max`` sent its first replay
 65,680 clocks after the loss in both builds.
 
 The figures are given below.

@@ -148,7 +148,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
-| CI run time | about half an hour on eight cores, well inside 120 minutes on two | six of eight cores: 1,556 s; two cores: 4,075 s up to the mutants, on the tree before the FEC window proofs and cover points (section 12.6.2) | | `.ci/run` |
+| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,263 s; two cores: 4,075 s up to the mutants, on the tree before the FEC window proofs and cover points (section 12.6.2) | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
 The two directions of the link are measured separately, and the figures
@@ -169,7 +169,7 @@ F2 and F3 is measured in the same run, and it carried 81.25 % in every run.
 | F3 Data flits replayed per bad data flit | at most 1.5 | 1.000, 0.977 | 1.000, 1.040 | `make top-large_fec`, `make top-small_fec` (top test `fec_f3`) |
 | F4 CXS ingress to lane output, idle link | at most 12 clocks | 11 | not specified | `make top-large_fec` (top test `fec_f4`) |
 | F4 Lane input to CXS egress, idle link | at most 15 clocks | 14 | not specified | `make top-large_fec` (top test `fec_f4`) |
-| Top-level runs of the FEC builds in CI: made, passed, failed | every run passes | 35, 35, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 31, 31, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `.ci/run` (`make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix`) |
+| Top-level runs of the FEC builds in CI: made, passed, failed | every run passes | 35, 35, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 32, 32, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `.ci/run` (`make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix`) |
 | Clock of every FEC unit, before placement, slow corner | 600 MHz | met by the encoder (+150.7 ps), the decoder (+128.0 ps), the link layers (+60.2 ps, +95.7 ps) and the packer with 13 slots (+9.3 ps) | met by the decoder, the link layers (+52.8 ps, +126.3 ps) and the packer (+150.7 ps) | `make synth-unit UNIT=<module> UNIT_PARAMS=...` (section 11.5) |
 | Clock of the whole large FEC build, before placement, slow corner | 600 MHz | +44.3 ps, units linked, 2,029,458 cells and 138 macros (section 11.6.1) | | `make synth-fec` |
 | Layout of the FEC encoder and decoder, whole: every net routed, no DRC violation, no negative setup or hold slack at both corners | passes | encoder passed (+21.9 ps setup at the slow corner, +26.4 ps hold at the fast corner), decoder passed (+72.2 ps, +21.2 ps) | | `make pnr` |
@@ -255,9 +255,8 @@ them. The top-level testbench is compiled with generated functions split at
 1,000 statements and its start-up code unoptimized, which took the large
 build's compile from 2,573 s to 610 s of CPU time. Mutants start from the
 product's own builds and compile only what their change touches. In a fresh
-clone with an empty home folder, the run of this tree took 1,556 s on six of
-the machine's eight cores (1,338 s for lint, elaboration, tests and proofs),
-passing. A run restricted to two cores with `taskset`, on the tree before
+clone with an empty home folder, the run of this tree took 1,263 s on eight
+cores (1,117 s for lint, elaboration, tests and proofs), passing. A run restricted to two cores with `taskset`, on the tree before
 the FEC window proofs, the FEC cover points and two link manager checks,
 took 3,296 s for lint, elaboration, tests and proofs and 4,075 s up to the
 end of the mutants, where it stopped on a mutant that the link manager
