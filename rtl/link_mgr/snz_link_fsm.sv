@@ -199,6 +199,7 @@ module snz_link_fsm
   logic               retrain_in;
   logic               hello_new;
   logic               hello_echo;
+  logic               hello_restart;
   logic [LEVEL_W-1:0] rx_level;
   logic [LEVEL_W-1:0] rx_ack;
   logic               up_state;
@@ -221,9 +222,11 @@ module snz_link_fsm
   assign train_state = (state_r == LINK_PRBS) || (state_r == LINK_MAP_XCHG)
                     || (state_r == LINK_ALIGN);
 
-  // A handshake while up, or one with a new tag during training, means the
-  // far adapter started over.
-  assign far_restart = rx_hello && (up_state || (train_state && hello_new));
+  // A handshake while up, or one during training that has a new tag or does
+  // not echo the local tag, means the far adapter started over. The echo
+  // catches a core reset, which gives the far side its old tag again.
+  assign hello_restart = hello_new || (i_rx_msg.echo != my_tag_r);
+  assign far_restart   = rx_hello && (up_state || (train_state && hello_restart));
 
   // A FEC build takes no HELLO of the other mode and goes down instead
   assign mode_mismatch = FEC && (state_r == LINK_HANDSHAKE) && rx_hello

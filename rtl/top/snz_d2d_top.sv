@@ -181,6 +181,18 @@ module snz_d2d_top
   egr_event_t [NUM_PORTS-1:0]                  egr_event;
 
   // ---------------------------------------------------------------------------
+  // Core reset
+  // ---------------------------------------------------------------------------
+  // The reset pin is registered once here, so every unit takes its reset from
+  // a register like any other signal between units. The core therefore enters
+  // and leaves reset one clock after the pin.
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
   // CXS ingress ports
   // ---------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ingress
@@ -191,7 +203,7 @@ module snz_d2d_top
       .CXS_CHECK   (CXS_CHECK)
     ) u_ingress (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (rst_n_r),
       .i_cxsvalid         (i_ing_cxsvalid[p]),
       .i_cxsvalidchk      (i_ing_cxsvalidchk[p]),
       .i_cxsdata          (i_ing_cxsdata[p]),
@@ -235,7 +247,7 @@ module snz_d2d_top
     .SLOT_LIMIT  (SLOT_LIMIT)
   ) u_packer (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (rst_n_r),
     .i_q_slots     (q_slots),
     .i_q_count     (q_count),
     .i_q_avail     (q_avail),
@@ -262,7 +274,7 @@ module snz_d2d_top
     .BEATS       (BEATS)
   ) u_lane (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_r),
     .o_phy_tx_lane   (o_phy_tx_lane),
     .i_phy_rx_lane   (i_phy_rx_lane),
     .i_tx_mode       (lane_tx_mode),
@@ -303,7 +315,7 @@ module snz_d2d_top
       .RETRY_DEPTH(RETRY_DEPTH)
     ) u_link_tx (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n_r),
       .i_link_up        (link_up),
       .i_retrain        (tx_retrain),
       .i_replay_timeout (cfg.replay_timeout),
@@ -328,7 +340,7 @@ module snz_d2d_top
 
     snz_fec_enc u_fec_enc (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
       .i_cover_valid (crc_cover_valid),
       .i_cover       (crc_cover),
       .i_flit_valid  (crc_flit_valid),
@@ -341,7 +353,7 @@ module snz_d2d_top
       .SMALL(SMALL)
     ) u_fec_dec (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_valid         (rx_flit_valid),
       .i_flit          (rx_flit),
       .o_valid         (dec_valid),
@@ -356,7 +368,7 @@ module snz_d2d_top
       .RETRY_DEPTH(RETRY_DEPTH)
     ) u_link_rx (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_link_up       (link_up),
       .i_link_active   (link_active),
       .i_retrain       (retrain),
@@ -396,7 +408,7 @@ module snz_d2d_top
       .RETRY_DEPTH(RETRY_DEPTH)
     ) u_link_tx (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n_r),
       .i_link_up        (link_up),
       .i_retrain        (tx_retrain),
       .i_replay_timeout (cfg.replay_timeout),
@@ -419,7 +431,7 @@ module snz_d2d_top
       .RETRY_DEPTH(RETRY_DEPTH)
     ) u_link_rx (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n_r),
       .i_link_up        (link_up),
       .i_link_active    (link_active),
       .i_retrain        (retrain),
@@ -453,7 +465,7 @@ module snz_d2d_top
     .CXS_SLOTS  (CXS_SLOTS)
   ) u_unpacker (
     .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_r),
     .i_link_up         (link_up),
     .i_acc_valid       (acc_valid),
     .i_acc             (acc),
@@ -475,7 +487,7 @@ module snz_d2d_top
       .CXS_CHECK  (CXS_CHECK)
     ) u_egress (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (rst_n_r),
       .o_cxsvalid         (o_egr_cxsvalid[p]),
       .o_cxsvalidchk      (o_egr_cxsvalidchk[p]),
       .o_cxsdata          (o_egr_cxsdata[p]),
@@ -522,7 +534,7 @@ module snz_d2d_top
     .FEC         (FEC)
   ) u_link_mgr (
     .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_r),
     .i_pclk            (i_pclk),
     .i_presetn         (i_presetn),
     .i_psel            (i_psel),
