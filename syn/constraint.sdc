@@ -209,8 +209,14 @@ if {[llength $pclk_port] > 0} {
     set_output_delay -min $out_min     -clock pclk {*}$pclk_ref $pclk_outputs
   }
 
-  # Paths between the clocks are not timed because the clocks have no phase
-  # relation. Every crossing must therefore pass through snz_sync_bit, or carry
-  # data held stable until a synchronized request is acknowledged.
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+  # The clocks have no phase relation, so every crossing passes through
+  # snz_sync_bit or carries a word held stable while a synchronized request or
+  # acknowledge is up. The register bridge samples its held command and
+  # response once that handshake is seen, about one i_clk period after the
+  # request, so every path between the clocks is bounded to one i_clk period
+  # of data path. Hold has no meaning between the two clocks.
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 }

@@ -10,12 +10,7 @@ set out_dir $::env(SNZ_REPORT_DIR)
 set corner  WC
 
 # Same reset exception as syn/sta.tcl
-foreach reset {i_rst_n i_presetn} {
-  set port [get_ports -quiet $reset]
-  if {[llength $port] > 0} {
-    set_false_path -from $port
-  }
-}
+source [file join [file dirname [info script]] resets.tcl]
 
 # Port or bus of that name. OpenSTA throws on a bus pattern that matches
 # nothing, which counts as no port.

@@ -17,13 +17,10 @@ set corner    WC
 set path_rows 5
 
 # Resets have no buffer tree before placement, so their paths are left out
-# here and timed after clock tree synthesis in the layout flow.
-foreach reset {i_rst_n i_presetn} {
-  set port [get_ports -quiet $reset]
-  if {[llength $port] > 0} {
-    set_false_path -from $port
-  }
-}
+# here and timed after clock tree synthesis in the layout flow. A unit takes
+# the core reset at its i_rst_n port from the register rst_n_r of the top
+# level, whose input from the pin is timed here.
+source [file join [file dirname [info script]] resets.tcl]
 
 # -----------------------------------------------------------------------------
 # Cell and macro counts
