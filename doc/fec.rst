@@ -399,7 +399,10 @@ that, with a ``nak_timeout`` of a few clocks. A run that finds the queue
 full is dropped, and the NAK timer requests its numbers again once ``e``
 reaches them. A run is requested once, so a run whose NAK or replay is lost
 is requested again only by the NAK timer when ``e`` reaches it, or replayed
-by the far replay timer when it is the oldest unacknowledged flit.
+by the far replay timer when it is the oldest unacknowledged flit. In FEC
+mode ``nak_timeout`` must be less than the far ``replay_timeout`` plus the
+acknowledgment round trip, or a run whose NAK and replay are both lost is
+recovered one flit per replay timeout.
 
 Entering RETRAIN empties the NAK send queue, clears the NAK timer and drops
 a timer run that is being formed. While the retrain lasts no run is queued.

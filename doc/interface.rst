@@ -45,14 +45,17 @@ section 13.10, and BUILD bit 1 reads 1 in them.
 
 ``i_clk`` runs the CXS ports, the adapter, the PHY lane interface and the
 sideband at 600 MHz. ``i_pclk`` runs the APB port and is asynchronous to
-``i_clk``. Each domain has its own synchronous active-low reset, ``i_rst_n``
-and ``i_presetn``.
+``i_clk``. ``i_pclk`` may be stopped while no APB access is in progress. Each
+domain has its own synchronous active-low reset, ``i_rst_n`` and
+``i_presetn``.
 
 The CXS interfaces attached to the adapter must be held in reset whenever
-``i_rst_n`` is low. While ``i_rst_n`` is low every ingress port is in STOP and
-grants nothing, every egress port drives no CXSVALID and no CXSACTIVEREQ, and
-an APB access completes with PSLVERR and has no effect. Every port leaves
-reset in STOP. A core reset takes the link down for the far adapter.
+``i_rst_n`` is low. ``i_rst_n`` alone may be asserted for any number of
+clocks, one or more. While ``i_rst_n`` is low every ingress port is in STOP
+and grants nothing, every egress port drives no CXSVALID and no
+CXSACTIVEREQ, and an APB access completes with PSLVERR and has no effect.
+Every port leaves reset in STOP. A core reset takes the link down for the
+far adapter.
 
 An APB reset alone leaves the core, its registers and the link running. An
 access in progress when ``i_presetn`` falls is dropped. A write whose request
@@ -301,9 +304,11 @@ slots, are driven as zero.
 
 In continuous-data mode, a register bit per egress port that may be changed
 only in STOP, a group is started only when the whole group is in the stream
-buffer. It then leaves on consecutive clocks in which a credit is held. After
-a packet cut at a forced group end (section 2.4.4), the next group is
-checked in the same way before it starts.
+buffer. It then leaves on consecutive clocks in which a credit is held. A
+credit granted in clock t carries a flit in clock t + 3 at the earliest, so
+the egress's CXS_MAX_CREDIT_LATENCY is 3 clocks. After a packet cut at a
+forced group end (section 2.4.4), the next group is checked in the same way
+before it starts.
 
 2.4.8 Errors and port resets
 ----------------------------
@@ -346,6 +351,12 @@ it quarantines the port (section 6.5).
    * - Egress link down with a packet open
      - Closing flit with ENDERROR
      - closed packet
+
+The ingress checks data parity and placement, and counts their errors, only
+on a flit that holds a credit in a port that is not quarantined. A flit
+ignored for lack of a credit or dropped in quarantine is not checked, and a
+credited flit that arrives while the link is down is checked before it is
+dropped.
 
 A quarantined port grants nothing (ingress) or sends nothing (egress),
 asserts CXSDEACTHINT (ingress), and leaves RUN as the handshake allows. An

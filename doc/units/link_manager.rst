@@ -63,9 +63,10 @@ done flag set once its own part of the step is complete. It moves on when
 its own part is done, when it has received the far side's message of that
 step (or a later one) with the done flag set, and when the far side reports
 in its acknowledge field that it has received the same from this side. Each
-side repeats its message until it moves on, so a lost or corrupted message
-only delays the step. Because a side in CREDIT_INIT has its receiver in DATA
-mode, a side enters ACTIVE only after the far receiver is up.
+side repeats its message until it moves on, so in training a lost or
+corrupted message only delays the step. Because a side in CREDIT_INIT has
+its receiver in DATA mode, a side enters ACTIVE only after the far receiver
+is up.
 
 The PRBS step lasts at least ``prbs_clocks`` clocks and never less than 64,
 which leaves every lane checker time to lock. The failing map of the local
@@ -85,7 +86,10 @@ same round, has received an acknowledge of its own CREDIT_ACK, and has sent
 at least one message whose acknowledge field covers the far CREDIT_ACK. The
 third condition stops a side from falling silent while the far side still
 waits for that acknowledge, so both sides always end with the far side seen
-in ACTIVE.
+in ACTIVE. A side that has fallen silent does not answer a repeated
+CREDIT_ACK. When every message it sent whose acknowledge field covers the
+far CREDIT_ACK is lost, which can be a single message, the far side sends
+CREDIT_ACK for the rest of ACTIVE, with no other effect.
 
 5.3 Link down
 =============
@@ -189,15 +193,18 @@ its own request raises ``o_retrain`` at once but keeps its transmit link layer
 running. It raises ``o_tx_retrain`` two clocks after it receives a RETRAIN
 message of the new round. A side that enters RETRAIN on the far side's message
 raises both in the same clock. Once ``o_tx_retrain`` is high, the transmit
-link layer drops the flits in its pipeline (section 7.3.2), and the lanes stay
-in DATA for at least 16 more clocks, so that a flit already in the lane
-gearbox leaves whole. A data flit dropped there has not reached the far side,
-so it is still unacknowledged and the replay that follows the retrain sends
-it. The side's own part of the request step (the done flag of its RETRAIN
-message) is complete after these 16 clocks, and the step then ends by the rule
-of section 5.2. Each receiver is therefore in RETRAIN before the far lanes
-stop carrying flits, and the flits sent in the request step are accepted as
-usual or sent again by the replay that follows the retrain.
+link layer drops the flits in its pipeline (section 7.3.2). In FEC builds a
+flit that has entered the CRC stages still leaves, up to three clocks into
+the retrain, and the encoder adds one more clock (section 13.9.1). The lanes
+stay in DATA for at least 16 more clocks, so that such a flit and a flit
+already in the lane gearbox leave whole. A data flit dropped there has not
+reached the far side, so it is still unacknowledged and the replay that
+follows the retrain sends it. The side's own part of the request step (the
+done flag of its RETRAIN message) is complete after these 16 clocks, and the
+step then ends by the rule of section 5.2. Each receiver is therefore in
+RETRAIN before the far lanes stop carrying flits, and the flits sent in the
+request step are accepted as usual or sent again by the replay that follows
+the retrain.
 
 5.5 Sideband messages
 =====================
@@ -224,7 +231,10 @@ Byte    Field        Content
 
 The message kinds are listed below. The level of a message is its rank
 times two plus its done flag, and the acknowledge field carries the highest
-level received in the current session.
+level received in the current session and retrain round. Entering a retrain
+round restarts both the highest level and the highest acknowledge received,
+at zero, or at the level and acknowledge of the far RETRAIN message when the
+side enters the round on one.
 
 ======  ============  ====  ============================================
 Kind    Name          Rank  Payload
@@ -232,22 +242,26 @@ Kind    Name          Rank  Payload
 0x01    HELLO         1     None
 0x02    PRBS          2     None
 0x03    LANE_MAP      3     Failing map of the sender's receiver, bit 0
-                            for physical lane 0
+                            for physical lane 0. Done is always set.
 0x04    ALIGN         4     None. Done means the receiver is aligned.
 0x05    CREDIT        5     Pool size in slots for streams 0 to 3, one
-                            16-bit field each, 0 for absent streams
-0x06    CREDIT_ACK    6     None. Sent in ACTIVE, see section 5.2.
+                            16-bit field each, 0 for absent streams.
+                            Done is always set.
+0x06    CREDIT_ACK    6     None. Done is always set. Sent in ACTIVE, see
+                            section 5.2.
 0x07    RETRAIN       1     None. Starts a retrain round. Done means
                             the sender's flits have stopped and drained.
 ======  ============  ====  ============================================
 
-A side starts each handshake with a new tag. A HELLO is accepted in
-HANDSHAKE from any tag, and a new tag restarts the far progress. Every other
-message is accepted only if its tag is the latched far tag, its echo is the
-local tag, and its full-training flag and round bit match the local ones.
-The full-training flag is set in every training that starts from HANDSHAKE
-and clear in retrain rounds, so both sides always agree on whether credit
-initialization runs.
+A side starts each handshake with a new tag, and the round bit is 0 at the
+start of every handshake. A HELLO is accepted in HANDSHAKE from any tag, and
+a new tag restarts the far progress. A HELLO raises the far level only when
+its echo is the receiver's own tag and its full-training flag is set. Every
+other message is accepted only if its tag is the latched far tag, its echo
+is the local tag, and its full-training flag and round bit match the local
+ones. The full-training flag is set in every training that starts from
+HANDSHAKE and clear in retrain rounds, so both sides always agree on whether
+credit initialization runs.
 
 5.6 Timers
 ==========
@@ -273,20 +287,8 @@ The APB4 slave runs on ``i_pclk`` and passes each access to the register
 block in the ``i_clk`` domain by a four-phase request and acknowledge, each
 through a ``snz_sync_bit`` synchronizer. The APB side has three one-hot
 phases (idle, request and drain) and completes every access with one clock
-of PREADY. The core reset level is synchronized into the APB domain.
-
-An access that starts while the core is in reset, as seen through that
-synchronizer, completes with PSLVERR and has no effect. An access whose
-request meets a core reset completes either normally or with PSLVERR, and
-the reset clears any write it made. After a core reset the core side serves
-requests only after it has seen the request low, and a request still up from
-before the reset is answered with PSLVERR and no effect. An APB reset alone
-leaves the core, its registers and the link running. A write whose request
-was already raised when the APB reset asserted may or may not take effect.
-After an APB reset the bridge accepts a new access only once the core has
-dropped its acknowledge.
-
-PPROT is not checked. ``o_irq`` is the registered interrupt of section 6.5.
+of PREADY. Section 6.7 gives how an access meets a core reset or an APB
+reset. ``o_irq`` is the registered interrupt of section 6.5.
 
 5.8 Verification
 ================
