@@ -49,13 +49,33 @@ sideband at 600 MHz. ``i_pclk`` runs the APB port and is asynchronous to
 domain has its own synchronous active-low reset, ``i_rst_n`` and
 ``i_presetn``.
 
+``i_rst_n`` is registered once at the top level, and every unit of the core
+takes its reset from that register. The core therefore enters reset one
+clock after ``i_rst_n`` is sampled low and leaves it one clock after
+``i_rst_n`` is sampled high. ``i_rst_n`` alone may be asserted for any number
+of clocks, one or more. A core reset takes the link down for the far
+adapter.
+
+In the first clock in which ``i_rst_n`` is low the core is not yet in reset.
+Its ports take their inputs as in any other clock, and the reset clears what
+they took. In the first clock in which ``i_rst_n`` is high again the core is
+still in reset, and its ports ignore every input. No port accepts a transfer
+while the logic behind it is in reset. An APB access that reaches the
+register block while the core is in reset completes with PSLVERR and has no
+effect (section 6.7).
+
+The outputs of the ``i_clk`` domain are registered. Each of them still shows
+the state from before the reset in the first clock in which ``i_rst_n`` is
+low and in the next clock. It shows the reset state from the clock after
+those two to the second clock in which ``i_rst_n`` is high again. In the
+reset state every port is in STOP, every ingress port grants nothing and
+asserts CXSDEACTHINT, and every egress port drives no CXSVALID, CXSCRDRTN or
+CXSACTIVEREQ. Every port leaves reset in STOP.
+
 The CXS interfaces attached to the adapter must be held in reset whenever
-``i_rst_n`` is low. ``i_rst_n`` alone may be asserted for any number of
-clocks, one or more. While ``i_rst_n`` is low every ingress port is in STOP
-and grants nothing, every egress port drives no CXSVALID and no
-CXSACTIVEREQ, and an APB access completes with PSLVERR and has no effect.
-Every port leaves reset in STOP. A core reset takes the link down for the
-far adapter.
+``i_rst_n`` is low. When ``i_rst_n`` is low for a single clock, they must
+also be held in reset in the clock after it, in which the outputs still show
+the state from before the reset.
 
 An APB reset alone leaves the core, its registers and the link running. An
 access in progress when ``i_presetn`` falls is dropped. A write whose request
@@ -230,12 +250,13 @@ STOP otherwise. Flits and credit returns are accepted in RUN and DEACTIVATE,
 also while the link is down, and a flit that is dropped still frees its
 credit. The port moves to STOP only when every credit has come back.
 
-A flit or a credit return that finds no credit outstanding is ignored and
-counted as a control error. This covers every flit or return in STOP and
-ACTIVATE. When a flit and a return arrive in one clock with one credit left,
-the flit takes it. A flit that is ignored, or dropped in quarantine, is
-dropped whole, and each START bit in it counts as a dropped packet. At most
-one control error is counted per clock.
+A credit granted with CXSCRDGNT in clock t backs a flit or a credit return
+from clock t + 1 on. A flit or a credit return that finds no such credit
+outstanding is ignored and counted as a control error. This covers every
+flit or return in STOP and ACTIVATE. When a flit and a return arrive in one
+clock with one credit left, the flit takes it. A flit that is ignored, or
+dropped in quarantine, is dropped whole, and each START bit in it counts as
+a dropped packet. At most one control error is counted per clock.
 
 The ingress never leaves a packet or a group open behind a dropped flit. When
 a flit is ignored or dropped for a placement violation, and on quarantine
@@ -368,9 +389,9 @@ dropped after the clear up to the next packet start.
 A quarantine clear (``quarantine_clear``) is a port reset. In the clock in
 which it is asserted the port takes no flit, return or grant, and in the
 next clock it is in STOP with no credit and no quarantine. The CXS interface
-attached to the port must be reset with it. The same holds for ``i_rst_n``,
-which resets every port. An error counted just before a clear is still
-reported.
+attached to the port must be reset with it. A core reset acts on every port
+in the same way, in each clock in which the core is in reset (section 2.2).
+An error counted just before a clear is still reported.
 
 2.5 PHY interface
 =================
@@ -430,7 +451,7 @@ Counter clear with an event counted in that clock  Counter holds that clock's in
 Counter read with an event counted in that clock   The value before the event, the next read shows it
 IRQ_STATUS read with its source in that clock      The value before the event, the next read shows it
 IRQ_STATUS W1C with its source in that clock       The status bit stays set
-APB access performed while ``i_rst_n`` is low      PSLVERR, no effect
+APB access served or performed in core reset       PSLVERR, no effect
 APB reset with an access in progress               Access dropped, a served write is carried out
 =================================================  ==================================================
 

@@ -112,14 +112,20 @@ machine to LINK_DOWN in the next clock, whatever retrain request is pending.
      - CREDIT_INIT, ACTIVE, RETRAIN
    * - HELLO received
      - CREDIT_INIT, ACTIVE, RETRAIN
-   * - HELLO with a new tag received
+   * - HELLO with a new tag, or with an echo other than the local tag,
+       received
      - PRBS, MAP_XCHG, ALIGN
 
-A HELLO shows that the far adapter started over, after a core reset or its
-own link down. While ``o_link_up`` is low the link layers and the unpacker
-clear their sequence and credit state. After 64 clocks in LINK_DOWN the
-state machine starts a new handshake with a new session tag and clears the
-maps. The far side then receives the new HELLO and goes down as well, so
+A HELLO shows that the far adapter started over, after a core reset or its own
+link down. In PRBS, MAP_XCHG and ALIGN the far side can still be sending the
+HELLO of the same handshake, which carries the latched far tag and echoes the
+local tag, so there only a HELLO that differs in either field takes the link
+down. A side that started over echoes 0 until it has latched the far tag
+again, which shows its restart even when a core reset has given it the tag of
+the session before. While ``o_link_up`` is low the link layers and the
+unpacker clear their sequence and credit state. After 64 clocks in LINK_DOWN
+the state machine starts a new handshake with the next session tag and clears
+the maps. The far side then receives the new HELLO and goes down as well, so
 both sides run a full training with credit initialization. HANDSHAKE has no
 timeout, and a side waits there until the far side is enabled and out of
 reset. A failed training is therefore retried from the handshake without a
@@ -253,15 +259,17 @@ Kind    Name          Rank  Payload
                             the sender's flits have stopped and drained.
 ======  ============  ====  ============================================
 
-A side starts each handshake with a new tag, and the round bit is 0 at the
-start of every handshake. A HELLO is accepted in HANDSHAKE from any tag, and
-a new tag restarts the far progress. A HELLO raises the far level only when
-its echo is the receiver's own tag and its full-training flag is set. Every
-other message is accepted only if its tag is the latched far tag, its echo
-is the local tag, and its full-training flag and round bit match the local
-ones. The full-training flag is set in every training that starts from
-HANDSHAKE and clear in retrain rounds, so both sides always agree on whether
-credit initialization runs.
+A side takes the next session tag at each handshake, counting from 1 to 255
+and then from 1 again, and a core reset restarts the count at 1. The echo is 0
+from the start of each handshake until the side has latched the far tag from a
+HELLO, and the round bit is 0 at the start of every handshake. A HELLO is
+accepted in HANDSHAKE from any tag, and a new tag restarts the far progress. A
+HELLO raises the far level only when its echo is the receiver's own tag and
+its full-training flag is set. Every other message is accepted only if its tag
+is the latched far tag, its echo is the local tag, and its full-training flag
+and round bit match the local ones. The full-training flag is set in every
+training that starts from HANDSHAKE and clear in retrain rounds, so both sides
+always agree on whether credit initialization runs.
 
 5.6 Timers
 ==========
