@@ -64,18 +64,20 @@ while the logic behind it is in reset. An APB access that reaches the
 register block while the core is in reset completes with PSLVERR and has no
 effect (section 6.7).
 
-The outputs of the ``i_clk`` domain are registered. Each of them still shows
-the state from before the reset in the first clock in which ``i_rst_n`` is
-low and in the next clock. It shows the reset state from the clock after
-those two to the second clock in which ``i_rst_n`` is high again. In the
-reset state every port is in STOP, every ingress port grants nothing and
-asserts CXSDEACTHINT, and every egress port drives no CXSVALID, CXSCRDRTN or
-CXSACTIVEREQ. Every port leaves reset in STOP.
+The outputs of the ``i_clk`` domain are registered. Each of them shows the
+state from before the reset in the first clock in which ``i_rst_n`` is low and
+in the next clock, and the reset state from the clock after those two to the
+second clock in which ``i_rst_n`` is high again. The top level holds
+CXSCRDGNT, CXSACTIVEACK, CXSDEACTHINT, CXSVALID, CXSCRDRTN, CXSACTIVEREQ and
+their check bits at their reset values already in the second of those clocks,
+in which the units have not yet reset them. In the reset state every port is
+in STOP, every ingress port grants nothing and asserts CXSDEACTHINT, and every
+egress port drives no CXSVALID, CXSCRDRTN or CXSACTIVEREQ. Every port leaves
+reset in STOP.
 
 The CXS interfaces attached to the adapter must be held in reset whenever
-``i_rst_n`` is low. When ``i_rst_n`` is low for a single clock, they must
-also be held in reset in the clock after it, in which the outputs still show
-the state from before the reset.
+``i_rst_n`` is low. An interface reset with ``i_rst_n`` therefore never sees a
+handshake output from before the reset, also after a reset of one clock.
 
 An APB reset alone leaves the core, its registers and the link running. An
 access in progress when ``i_presetn`` falls is dropped. A write whose request
