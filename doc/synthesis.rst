@@ -230,20 +230,40 @@ timed as internal paths.
 11.3.3 Other exceptions
 -----------------------
 
-The constraint file contains one more exception, which is listed below.
+The constraint file contains the exceptions below between the two clocks.
 
 ==========================================  =====================================================
 Exception                                   Reason
 ==========================================  =====================================================
-``set_clock_groups -asynchronous`` between  The clocks have no phase relation. Every crossing
-``clk`` and ``pclk``                        must pass through ``snz_sync_bit`` or carry data held
-                                            stable until a synchronized request is acknowledged.
+``set_max_delay -ignore_clock_latency``     The clocks have no phase relation. Every crossing
+of 1667 ps from ``clk`` to ``pclk`` and     passes through ``snz_sync_bit`` or carries a word
+from ``pclk`` to ``clk``                    held stable while a synchronized request or
+                                            acknowledge is up. The register bridge copies its
+                                            held command (``cmd_*_r``, 49 bits) into
+                                            ``core_*_r`` and its held response (``resp_*_r``,
+                                            33 bits) into ``prdata_r`` and ``pslverr_r`` once
+                                            the synchronized handshake shows them, about one
+                                            ``i_clk`` period after the launch, so every path
+                                            between the clocks is bounded to one ``i_clk``
+                                            period of data path.
+``set_false_path -hold`` between ``clk``    Hold has no meaning between clocks with no phase
+and ``pclk``, both ways                     relation.
 ==========================================  =====================================================
 
-The timing run before placement also leaves out paths from ``i_rst_n`` and
-``i_presetn``. The resets have no buffer tree until placement, and their paths
-are timed by the layout flow after clock tree synthesis. This setting is in
-``syn/sta.tcl`` and is not part of the constraint file.
+The core reset pin ``i_rst_n`` loads one register, ``rst_n_r``, in
+``snz_d2d_top``, and every unit takes its ``i_rst_n`` from that register
+(interface section 2.2). The pin is therefore timed with the chip budget into
+that register, and a unit run gives its ``i_rst_n`` the unit input budget of
+section 11.3.2, which is the budget of that register's output. The layout of
+a unit times its reset tree from that budget after clock tree synthesis. The
+top level is not laid out, so the wire of ``rst_n_r`` between the units has
+the unit budget like every other signal between units.
+
+The timing runs before placement leave out the paths through ``rst_n_r``, or
+from ``i_rst_n`` in a unit run, and the paths from ``i_presetn``, because
+these resets have no buffer tree until placement. This setting is in
+``syn/resets.tcl``, which ``syn/sta.tcl`` and ``syn/ports.tcl`` read, and is
+not part of the constraint file.
 
 11.4 Unit boundary audit
 ========================
