@@ -209,12 +209,16 @@ DEACTIVATE      Every credit is back                                STOP
 ==============  ==================================================  ===========
 
 CXSACTIVEACK is high in RUN and DEACTIVATE. Flits and credit returns are
-accepted in RUN and DEACTIVATE against the credits held, and a flit takes the
-last credit ahead of a return. A flit or return without a credit, which
-includes every one in STOP and ACTIVATE, is ignored and raises the
-``parity_ctrl`` event (a control error) unless the port is quarantined. An
-ignored flit is not decoded. ``i_quarantine_clear`` and reset put the port in
-STOP with no credits.
+accepted in RUN and DEACTIVATE against the credits granted on the pins before
+the clock in which they were sampled, and a flit takes the last credit ahead
+of a return. A grant backs no flit or return of its own clock. The check is
+made one clock after the pins, so its count (``usable_r``) leaves out the
+grant on the pins in the check clock and the grant of the clock before. A
+flit or return without such a credit, which includes every one in STOP and
+ACTIVATE, is ignored and raises the ``parity_ctrl`` event (a control error)
+unless the port is quarantined. An ignored flit is not decoded, and its grant
+stays a credit of the transmitter. ``i_quarantine_clear`` and reset put the
+port in STOP with no credits.
 
 7.1.5.3 Credit grant
 --------------------
@@ -225,11 +229,16 @@ without a credit is being checked (its closing slot is not yet counted),
 fewer than 15 credits remain outstanding after this clock's uses, and the
 queue has room for every outstanding credit plus this one:
 
-``o_q_count + (credits + 1) * slots_per_flit <= QUEUE_SLOTS``
+``o_q_count + (credits + 1) * slots_per_flit + spare <= QUEUE_SLOTS``
 
-``credits`` is the registered count. A flit in the check stage still holds
-its credit in that count, and its slots enter ``o_q_count`` at the same clock
-edge at which its credit leaves, so the test never undercounts the queue.
+``credits`` is the registered count of credits outstanding at the pins, the
+grant on the pins included, so at most 15 are ever outstanding. A flit in the
+check stage still holds its credit in that count, and its slots enter
+``o_q_count`` at the same clock edge at which its credit leaves, so the test
+never undercounts the queue. ``spare`` is 1 while a credit is outstanding or
+a packet is open. It keeps an entry for the closing slot of a packet cut by a
+flit without a credit, which can arrive while grants that the transmitter
+cannot yet use are still counted.
 
 The grant is registered and is only ever driven in RUN. The check bits of
 CXSCRDGNT, CXSACTIVEACK and CXSDEACTHINT have their own flops beside them. With 15 credits of
@@ -262,8 +271,11 @@ arriving flit, including the flit registered in the clock of the error. The
 decoder treats quarantine entry, a quarantine clear, an ignored flit and a
 placement violation alike. An open packet that is being queued is closed by
 one pushed slot with ``end_error``, ``group_end`` and ``end_ptr`` 3, with
-undefined data. This slot is pushed as soon as the queue has a free entry,
-and no credit is granted before it is pushed. When no packet is open but the
+undefined data. For a flit ignored for want of a credit the slot is pushed
+in the clock of the check if the queue has a free entry, so a flit on a later
+credit in the next clock is never held up. Otherwise the slot is pushed as
+soon as the queue has a free entry, and no credit is granted before it is
+pushed. When no packet is open but the
 queued group is, the group is sealed on its last queued slot.
 ``i_quarantine_clear`` resets the port in the clock it is asserted, and slots
 are queued again only from the next packet start. The clear keeps the slot
@@ -306,7 +318,10 @@ The concurrent assertions are listed below. They are compiled when
 =====================================  ==========================================================
 Assertion                              Property
 =====================================  ==========================================================
-``snz_act_credit_max_a``               Outstanding credits never exceed 15
+``snz_act_credit_max_a``               Credits outstanding at the pins never exceed 15
+``snz_act_usable_a``                   The check count leaves out the grants of the check and sample clocks
+``snz_act_use_within_usable_a``        Flits and returns accepted never exceed the check count
+``snz_ing_flit_credit_a``              A flit is taken only on a credit granted before its sample clock
 ``snz_act_credit_conservation_a``      Credits change by grants on the pin minus accepted uses
 ``snz_act_grant_in_run_a``             No grant outside RUN
 ``snz_act_stop_no_credit_a``           No credit outstanding in STOP
@@ -345,7 +360,9 @@ the pointer wrap at 14 slots per clock with a take in flight in every clock,
 a flit arriving in DEACTIVATE with the returns after it, CXSVALID and
 CXSCRDRTN parity errors with a packet or a group open, flits dropped and
 counted in quarantine, a violation that seals a group, a flit and a return in
-STOP, a quarantine clear in mid-traffic with a request in the first clock
+STOP, a flit and a return in the clock of a grant and in the clock before
+one, each followed by legal flits that spend every credit granted (one with a
+packet open), a quarantine clear in mid-traffic with a request in the first clock
 after it, a 14-slot take that ends inside a spilled group in the clock of a
 quarantine clear (all three runs), and checks that are ignored with
 ``CXS_CHECK`` = 0. The testbench

@@ -168,17 +168,21 @@ module snz_cxs_ingress
   logic [COUNT_W-1:0]           q_count;
   logic                         flit_credited;
   logic                         credit_error;
+  logic                         packet_open;
 
-  // A flit without a credit may still inject a closing slot in the next
-  // clock, which the room term does not yet count, so no grant is made in
-  // the clock in which it is seen.
+  // A flit without a credit may push a closing slot in the clock in which it
+  // is seen, or inject one later, and the room term does not yet count it, so
+  // no grant is made in that clock.
   logic                         hold_grant;
 
   assign hold_grant = inject_pending || (in_valid_r && !flit_credited);
 
-  // Room for every outstanding credit plus one more
-  assign room = (int'(q_count) + int'(inject_pending) + (int'(credits) + 1) * CXS_SLOTS)
-                <= QUEUE_SLOTS;
+  // Room for every outstanding credit plus one more. A flit without a credit
+  // can cut an open packet while grants are still on their way to the far
+  // side, so one slot is also kept for its closing slot while a credit is out
+  // or a packet is open.
+  assign room = (int'(q_count) + int'(inject_pending) + (int'(credits) + 1) * CXS_SLOTS
+                 + int'(packet_open || (credits != '0))) <= QUEUE_SLOTS;
 
   snz_cxs_ingress_activation #(
     .CXS_CHECK (CXS_CHECK),
@@ -252,6 +256,7 @@ module snz_cxs_ingress
     .o_push_slots       (push_slots),
     .o_inject_pending   (inject_pending),
     .o_seal             (seal),
+    .o_open             (packet_open),
     .o_placement        (placement),
     .o_group_overflow   (group_overflow),
     .o_dropped_starts   (dropped_starts)
@@ -334,8 +339,15 @@ module snz_cxs_ingress
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off (Verible splits the calls in long assertions apart)
+  // The count holds the grant on the pins and the flit or return in the
+  // input register, so it bounds the credits outstanding at the pins
   snz_ing_credit_max_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(credits) <= CXS_MAX_CREDIT);
+
+  // A flit is taken only on a credit granted before the clock it was sampled in
+  snz_ing_flit_credit_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_quarantine_clear) && flit_credited
+    |-> int'(credits) > int'(o_cxscrdgnt) + int'($past(o_cxscrdgnt)));
 
   // Quarantine may inject one slot against credits it no longer honours
   snz_ing_queue_room_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -118,6 +118,8 @@ module snz_cxs_ingress_activation
   logic [CREDIT_W-1:0]          credits_r;
   logic [CREDIT_W-1:0]          credits_nxt;
   logic [CREDIT_W-1:0]          credits_left;
+  logic [CREDIT_W-1:0]          usable_r;
+  logic [CREDIT_W-1:0]          usable_nxt;
   logic [1:0]                   used;
   logic                         accepting;
   logic                         grant;
@@ -132,15 +134,20 @@ module snz_cxs_ingress_activation
 
   assign accepting = (state_r == CXS_RUN) || (state_r == CXS_DEACTIVATE);
 
-  // Flits and returns beyond the credits held are ignored and reported. A
+  // credits_r counts every grant on the pins, but a grant backs only flits
+  // and returns sampled after its own clock. The registered flit or return
+  // is therefore checked against usable_r, which leaves out the grant on the
+  // pins now and the one on the pins when it was sampled.
+  //
+  // Flits and returns beyond the usable credits are ignored and reported. A
   // flit takes the last credit ahead of a return, because the queue room
   // was reserved for it.
   logic                         flit_ok;
   logic                         return_ok;
 
   always_comb begin
-    flit_ok      = accepting && i_flit && (credits_r != '0);
-    return_ok    = accepting && i_crdrtn && (credits_r > CREDIT_W'(flit_ok));
+    flit_ok      = accepting && i_flit && (usable_r != '0);
+    return_ok    = accepting && i_crdrtn && (usable_r > CREDIT_W'(flit_ok));
     used         = 2'(flit_ok) + 2'(return_ok);
     credits_left = credits_r - CREDIT_W'(used);
   end
@@ -176,9 +183,15 @@ module snz_cxs_ingress_activation
   assign grant = (state_nxt == CXS_RUN) && i_link_active && !i_quarantine && !i_port_reset
                  && !i_hold && i_room && (credits_left < CREDIT_W'(CXS_MAX_CREDIT));
 
+  // The next check is of a flit or return on the pins now, which neither
+  // grant_r nor the new grant can back
   always_comb begin
     credits_nxt = credits_left + CREDIT_W'(grant);
-    if (i_port_reset) credits_nxt = '0;
+    usable_nxt  = credits_left - CREDIT_W'(grant_r);
+    if (i_port_reset) begin
+      credits_nxt = '0;
+      usable_nxt  = '0;
+    end
   end
 
   assign ack_nxt        = (state_nxt == CXS_RUN) || (state_nxt == CXS_DEACTIVATE);
@@ -189,6 +202,7 @@ module snz_cxs_ingress_activation
     if (!i_rst_n) begin
       state_r          <= CXS_STOP;
       credits_r        <= '0;
+      usable_r         <= '0;
       grant_r          <= 1'b0;
       grant_chk_r      <= 1'b1;
       ack_r            <= 1'b0;
@@ -198,6 +212,7 @@ module snz_cxs_ingress_activation
     end else begin
       state_r          <= state_nxt;
       credits_r        <= credits_nxt;
+      usable_r         <= usable_nxt;
       grant_r          <= grant;
       grant_chk_r      <= !grant;
       ack_r            <= ack_nxt;
@@ -224,8 +239,18 @@ module snz_cxs_ingress_activation
   snz_act_check_bits_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_chk_r != grant_r && ack_chk_r != ack_r && deact_hint_chk_r != deact_hint_r);
 
+  // Credits outstanding at the pins, the grant on them included
   snz_act_credit_max_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(credits_r) <= CXS_MAX_CREDIT);
+
+  // A flit or return is checked against the credits granted on the pins
+  // before the clock in which it was sampled
+  snz_act_usable_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_port_reset)
+    |-> int'(usable_r) == int'(credits_r) - int'(grant_r) - int'($past(grant_r)));
+
+  snz_act_use_within_usable_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(used) <= int'(usable_r));
 
   snz_act_grant_in_run_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_r |-> (state_r == CXS_RUN));

@@ -35,6 +35,7 @@ module snz_cxs_ingress_decode
   output slot_t [CXS_SLOTS-1:0]         o_push_slots,
   output logic                          o_inject_pending,
   output logic                          o_seal,
+  output logic                          o_open,
 
   // Events
   output logic                          o_placement,
@@ -91,6 +92,7 @@ module snz_cxs_ingress_decode
   logic                              inject;
   logic                              abandon;
   logic                              close_now;
+  logic                              close_drop;
   logic                              seal;
 
   // ---------------------------------------------------------------------------
@@ -240,9 +242,9 @@ module snz_cxs_ingress_decode
     inject     = 1'b0;
     seen_end   = 1'b0;
 
-    if (inject_pending_r && i_room && !i_flush) begin
+    if ((inject_pending_r || close_drop) && i_room && !i_flush) begin
       // Closing slot of an abandoned packet, data undefined
-      inject                          = 1'b1;
+      inject                          = inject_pending_r;
       push_count                      = PUSH_W'(1);
       push_slots[0].tag.pkt_end       = 1'b1;
       push_slots[0].tag.end_ptr       = END_PTR_W'(WORDS_PER_SLOT - 1);
@@ -284,13 +286,20 @@ module snz_cxs_ingress_decode
   // ---------------------------------------------------------------------------
   // A dropped flit, a violation, a quarantine or a port reset leaves the
   // queued packet and group without their ends. An open packet gets a closing
-  // slot, pushed now by a violation or later by the injection. A group with
-  // no open packet is sealed on its last queued slot, which the packer cannot
-  // have taken because it moves whole groups only.
-  assign abandon   = i_quarantine_enter || i_port_reset || (i_valid && (!i_parse || violation));
-  assign close_now = i_valid && i_parse && violation && cont && keep_r && i_accept;
-  assign seal      = abandon && !(open_r && keep_r) && (gcnt_r != '0) && !inject_pending_r
-                     && !i_flush;
+  // slot, pushed now by a violation or a dropped flit when there is room, and
+  // otherwise later by the injection. A group with no open packet is sealed on
+  // its last queued slot, which the packer cannot have taken because it moves
+  // whole groups only.
+  //
+  // A flit dropped for want of a credit can be followed at once by a flit on
+  // a credit granted meanwhile, so its closing slot must not wait for the
+  // injection, which would take the push of that flit.
+  assign abandon    = i_quarantine_enter || i_port_reset || (i_valid && (!i_parse || violation));
+  assign close_now  = i_valid && i_parse && violation && cont && keep_r && i_accept;
+  assign close_drop = i_valid && !i_parse && !i_quarantine_enter && !i_port_reset
+                      && open_r && keep_r;
+  assign seal       = abandon && !(open_r && keep_r) && (gcnt_r != '0) && !inject_pending_r
+                      && !i_flush;
 
   // ---------------------------------------------------------------------------
   // Stream state update
@@ -304,7 +313,8 @@ module snz_cxs_ingress_decode
     prcl_nxt           = prcl_r;
     last_pending_nxt   = last_pending_r;
     inject_pending_nxt = (inject_pending_r && !inject)
-                         || (abandon && open_r && keep_r && !close_now);
+                         || (abandon && open_r && keep_r && !close_now
+                             && !(close_drop && i_room && !i_flush));
 
     // Group length after the pushed slots
     run = int'(gcnt_r);
@@ -398,6 +408,7 @@ module snz_cxs_ingress_decode
   assign o_push_slots     = push_slots;
   assign o_inject_pending = inject_pending_r;
   assign o_seal           = seal;
+  assign o_open           = open_r && keep_r;
   assign o_placement      = i_valid && i_parse && violation;
   assign o_group_overflow = forced_end;
 

@@ -157,13 +157,22 @@ module tb_cxs_ingress;
     end
   endfunction
 
-  // Pin-level credit count, as the transmitter keeps it
+  // Pin-level credit count, as the transmitter keeps it. A grant can be used
+  // from the clock after it, and a flit or return without a credit is a
+  // transmitter error that uses nothing.
+  int unsigned misuses = 0;
+
   always @(posedge clk) begin
+    bit flit_legal;
+    bit return_legal;
     cycle <= cycle + 1;
+    flit_legal   = cxsvalid && credits > 0;
+    return_legal = cxscrdrtn && credits > int'(flit_legal);
     if (!rst_n) begin
       credits <= 0;
     end else begin
-      credits <= credits + int'(cxscrdgnt) - int'(cxsvalid) - int'(cxscrdrtn);
+      credits <= credits + int'(cxscrdgnt) - int'(flit_legal) - int'(return_legal);
+      misuses <= misuses + int'(cxsvalid && !flit_legal) + int'(cxscrdrtn && !return_legal);
       if (credits > max_credits) max_credits <= credits;
       if (event_out.placement) placement_events++;
       if (event_out.parity_data) parity_data_events++;
@@ -912,6 +921,128 @@ module tb_cxs_ingress;
     credits = 0;
   endtask
 
+  // A flit or a return driven with no credit held, in the clock of the first
+  // grant after activation or in the clock before it. It must be ignored and
+  // counted, the grant stays with the transmitter, and every credit granted
+  // afterwards carries a legal flit. A flit that continues a packet left open
+  // before the deactivation cuts that packet with a closing slot.
+  task automatic grant_clock_case(bit use_flit, bit ahead, bit open, string what);
+    logic [DATA_W-1:0] bad = pattern(600);
+    logic [DATA_W-1:0] flit;
+    int unsigned       ctrl;
+    int unsigned       drops;
+    int unsigned       wrong;
+    int unsigned       held;
+    int unsigned       n = 0;
+    int                peak = 0;
+    bit                order_ok = 1'b1;
+    exp_slot_t         closing;
+    int unsigned       queued = open ? S : 0;
+    check(state == CXS_STOP && credits == 0 && int'(q_count) == queued, {what, ": starts in STOP"});
+    ctrl  = parity_ctrl_events;
+    drops = dropped_total;
+    wrong = misuses;
+    set_req(1'b1, 1'b0);
+    if (ahead) begin
+      while (state != CXS_ACTIVATE && n < 50) begin
+        @(negedge clk);
+        n++;
+      end
+    end else begin
+      while (!cxscrdgnt && n < 50) begin
+        @(negedge clk);
+        n++;
+      end
+    end
+    check(credits == 0, {what, ": no credit held"});
+
+    // The error, then a legal flit on the first credit granted
+    cxsvalid    = use_flit;
+    cxscrdrtn   = !use_flit;
+    cxsdata     = bad;
+    cxscntl     = open ? cntl_word(0, 0, 0, 0, 1, 0, 3, 0) : cntl_word(1, 0, 0, 0, 1, 0, 3, 0);
+    cxsprcltype = 3'd1;
+    cxslast     = 1'b1;
+    @(negedge clk);
+    cxsvalid  = 1'b0;
+    cxscrdrtn = 1'b0;
+    if (ahead) begin
+      check(cxscrdgnt, {what, ": grant in the next clock"});
+      @(negedge clk);
+    end
+    check(credits == 1, {what, ": the grant is held"});
+    flit = pattern(601);
+    send_flit(flit, cntl_word(1, 0, 0, 0, 1, 0, DATA_W / 32 - 1, 0), 3'd2, 1'b1);
+    idle(3);
+    check(misuses == wrong + 1, {what, ": one transmitter error"});
+    check(parity_ctrl_events == ctrl + 1, {what, ": one control error"});
+    check(dropped_total == drops + int'(use_flit && !open), {what, ": a dropped packet for a start only"});
+    check(!quarantined, {what, ": no quarantine"});
+    if (open) begin
+      check(int'(q_count) == 2 * S + 1, $sformatf("%s: open packet closed, legal flit queued (%0d slots)",
+                                                 what, q_count));
+      for (int i = 0; i < int'(S); i++) check_slot(i, exp(i == 0, 0, 0, 0, 0, 4, pattern(599), i), what);
+      closing          = exp(0, 1, 3, 1, 1, 4, bad, 0);
+      closing.has_data = 1'b0;
+      check_slot(int'(S), closing, {what, " close"});
+      check(q_grp_valid && int'(q_grp_len) == S + 1, {what, ": cut packet is one group"});
+      take(S + 1);
+    end
+    check(int'(q_count) == S, $sformatf("%s: the legal flit queued (%0d slots)", what, q_count));
+    for (int i = 0; i < int'(S); i++) begin
+      check_slot(i, exp(i == 0, i == int'(S) - 1, 3, 0, i == int'(S) - 1, 2, flit, i), what);
+    end
+    take(S);
+
+    // The transmitter keeps what it is given until the grants stop
+    n = 0;
+    while (n < 20) begin
+      held = credits;
+      @(negedge clk);
+      n = (credits == held) ? n + 1 : 0;
+      if (credits > peak) peak = credits;
+    end
+    held = credits;
+    check(peak <= int'(CXS_MAX_CREDIT) && held == CXS_MAX_CREDIT,
+          $sformatf("%s: %0d credits held after the grants stop (peak %0d)", what, held, peak));
+
+    // Every credit held is spent on one whole packet, back to back
+    for (int f = 0; f < int'(held); f++) begin
+      send_flit(pattern(610 + f), cntl_word(1, 0, 0, 0, 1, 0, DATA_W / 32 - 1, 0), 3'd3, 1'b1);
+    end
+    idle(3);
+    check(parity_ctrl_events == ctrl + 1 && misuses == wrong + 1,
+          {what, ": no error on the flits that spend the credits"});
+    check(dropped_total == drops + int'(use_flit && !open), {what, ": no packet dropped after the error"});
+    check(int'(q_count) == held * S, $sformatf("%s: %0d flits queued (saw %0d slots)", what, held, q_count));
+    for (int f = 0; f < int'(held) && int'(q_count) >= int'(S); f++) begin
+      for (int i = 0; i < int'(S); i++) begin
+        if (q_slots[i].data != pattern(610 + f)[i*SLOT_W+:SLOT_W] || q_slots[i].tag.pkt_start != (i == 0)
+            || q_slots[i].tag.group_end != (i == int'(S) - 1)) begin
+          order_ok = 1'b0;
+        end
+      end
+      take(S);
+    end
+    check(order_ok && q_count == '0, {what, ": every packet whole and in order"});
+    deactivate({what, ": deactivation"});
+  endtask
+
+  task automatic test_grant_clock();
+    deactivate("grant clock: deactivation");
+    grant_clock_case(1'b1, 1'b0, 1'b0, "flit in the grant clock");
+    grant_clock_case(1'b0, 1'b0, 1'b0, "return in the grant clock");
+    grant_clock_case(1'b1, 1'b1, 1'b0, "flit before the grant clock");
+    grant_clock_case(1'b0, 1'b1, 1'b0, "return before the grant clock");
+
+    // A packet left open by the last flit before a deactivation
+    activate("grant clock: activation");
+    idle(4);
+    send_flit(pattern(599), cntl_word(1, 0, 0, 0, 0, 0, 0, 0), 3'd4, 1'b0);
+    deactivate("grant clock: deactivation with a packet open");
+    grant_clock_case(1'b1, 1'b0, 1'b1, "flit in the grant clock, packet open");
+  endtask
+
   // Quarantine clear in mid-traffic without a quarantine
   task automatic test_clear_mid_traffic();
     logic [DATA_W-1:0] fa = pattern(81);
@@ -1143,10 +1274,12 @@ module tb_cxs_ingress;
       test_beyond_credits();
       test_clear_mid_traffic();
       test_clear_spilled_take();
+      test_grant_clock();
     end else begin
       test_no_check();
       test_decode();
       test_clear_spilled_take();
+      test_grant_clock();
     end
     deactivate("final deactivation");
     check(max_credits <= int'(CXS_MAX_CREDIT), "never more than 15 credits outstanding");
