@@ -344,7 +344,7 @@ Module               Build  Target                                      Worst   
                                                                         slack     negative                       (um2)             (s)
                                                                         (ps)      (ps)
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
-``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``        44.3         0.0   183,778   20,118   22876.1       0   2387
+``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``       100.1         0.0   185,121   20,122   22942.3       0    932
 ``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``       106.0         0.0   155,149   15,421   19055.5       0   2352
                             ``UNIT_PARAMS="CXS_DATA_W 256
                             CXS_CNTL_W 14 QUEUE_SLOTS 80"``
@@ -374,7 +374,7 @@ Module               Build  Target                                      Worst   
 ``snz_lane``         Small  ``make synth-unit UNIT=snz_lane``              128.0         0.0    78,684   15,233   11469.5       0    519
                             ``UNIT_PARAMS="DATA_LANES 16
                             SPARE_LANES 1 BEATS 4"``
-``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          120.5         0.0    13,584    2,088    1868.7       0    191
+``snz_link_mgr``     Large  ``make synth-unit UNIT=snz_link_mgr``          122.3         0.0    13,547    2,088    1868.3       0     72
 ``snz_link_mgr``     Small  ``make synth-unit UNIT=snz_link_mgr``          122.9         0.0     9,101    1,556    1294.0       0    248
                             ``UNIT_PARAMS="NUM_PORTS 2 PHYS_LANES
                             17 SPARE_LANES 1 POOL_SLOTS 512 SMALL 1"``
@@ -412,10 +412,12 @@ register changes gave 241.4 ps with 877,334 cells. The 28 macros are
 unpacker.
 
 The ingress meets the clock. Its worst path runs from the registered CXSCNTL
-through the decode to the queue's view registers (44.3 ps), and every output
-leaves from a register (99.9 ps against the 250 ps unit budget). The queue
-of 112 slots in flip-flops and its 28-slot view make up most of its 183,778
-cells, and the large build has four of them.
+through the decode to the queue's slot registers (100.1 ps), and every output
+leaves from a register (110.8 ps against the 250 ps unit budget). The queue
+of 112 slots in flip-flops and its 28-slot view make up most of its 185,121
+cells, and the large build has four of them. The small-build row is of the
+RTL before the credit check counted only the grants that the transmitter can
+use, which added 1,343 cells to the large build.
 
 The unpacker meets the clock in the large build with 92.1 ps, from the
 accepted flit input to the window valid registers of a stream buffer.
@@ -450,10 +452,11 @@ passed through the lock logic and the 68-lane reduction in one clock.
 
 The link manager meets every unit budget with its outputs registered. Its
 worst path runs from the link enable register to the configuration output
-(120.5 ps), register to register it has 803.1 ps and input to register
-770.8 ps. The small-build run was made on the RTL before the transmit retrain
-output (``o_tx_retrain``) was added, which added 22 cells and 6 flip-flops to
-the large build.
+(122.3 ps), register to register it has 854.6 ps and input to register
+705.5 ps. Its worst path between the two clocks, from the held command to the
+core copy of the register bridge, has 1,497.9 ps against the bound of section
+11.3.3. The small-build run was made on older RTL, before the transmit
+retrain output (``o_tx_retrain``) was added.
 
 The transmit link layer meets the clock in both builds. ``o_local_nak_sent``
 leaves from a register with 150.6 ps of slack against the 250 ps unit budget.
@@ -936,7 +939,7 @@ because routing time and memory grow with the cell count. Each layout is one
 row of ``syn/pnr_plan.txt`` with the module, the tag of its folder, its
 parameters and its flow settings.
 
-The egress (4,476 cells) and the link manager (13,526 cells) are under the
+The egress (4,476 cells) and the link manager (13,547 cells) are under the
 limit and are laid out whole. The two link layers are laid out whole above it
 (43,652 and 50,020 cells), because most of each is the 2048-bit flit datapath,
 which no parameter reduces. Their only parameter, the retry depth, sets a
@@ -947,17 +950,16 @@ The table below gives the layout size of every unit. The cell counts of the
 link manager, the receive link layer, the lane unit, the ingress and the
 packer are from the synthesis step of the flow alone (below), and the
 others are those of ``make synth-unit`` in section 11.5. The link manager
-count is of the present RTL, where section 11.5 has 13,584 cells from the RTL
-before its last change. The receive link layer count is of the present RTL
+count is the same in both. The receive link layer count is of the present RTL
 and differs from the 43,400 cells of section 11.5, whose run was not repeated.
-The ingress count is the same in both. The packer count is of the present RTL,
+The ingress count is of the small build. The packer count is of the present RTL,
 where section 11.5 has 111,841 cells from the RTL before its last change.
 
 =====================  ===========  ==============================  ===========  ==============================================
 Unit                   Size         Parameters                      Cells        Reason
 =====================  ===========  ==============================  ===========  ==============================================
 ``snz_cxs_egress``     Whole        Defaults (large)                4,476        Under 40,000 cells
-``snz_link_mgr``       Whole        Defaults (large)                13,526       Under 40,000 cells
+``snz_link_mgr``       Whole        Defaults (large)                13,547       Under 40,000 cells
 ``snz_fec_enc``        Whole        Defaults                        12,072       Under 40,000 cells
 ``snz_fec_dec``        Whole        Defaults (large)                27,861       Under 40,000 cells
 ``snz_link_rx``        Whole        Defaults (large)                43,652       No parameter reduces the flit datapath
@@ -1030,11 +1032,10 @@ buffers, which the RTL does not have.
 
 The layouts below were run one at a time. The egress ran with ``make pnr
 UNIT=snz_cxs_egress NUM_CORES=4`` on six cores whose other two carried a CI
-run. The lane unit, the link manager and the receive link layer ran from their
-plan rows with ``NUM_CORES=8 make pnr PNR_ONLY=<folder>`` on an 8-core
-machine. That machine carried unit testbench builds at two jobs in the first
-25 minutes of the lane run, a CI run from the 4th to the 23rd minute of the
-link manager run, and testbench builds and mutant runs at three jobs and
+run. The lane unit and the receive link layer ran from their plan rows with
+``NUM_CORES=8 make pnr PNR_ONLY=<folder>`` on an 8-core machine. That
+machine carried unit testbench builds at two jobs in the first 25 minutes of
+the lane run, and testbench builds and mutant runs at three jobs and
 Rumur model checks at four threads for most of the receive layer run, so the
 run times are only a rough guide. Slack is from the final timing after finishing, with
 parasitics extracted from the routed layout. Every slack is in picoseconds,
@@ -1045,7 +1046,7 @@ Unit                    Util.  Die            WC setup     WC hold      BC setup
                         (%)    (um)                                                                nets           (min)
 ======================  =====  =============  ===========  ===========  ============  ===========  ========  ===  =====
 ``snz_cxs_egress``      45.1   46.2 x 46.2    +91.8 / 0.0  +77.9 / 0.0  +177.9 / 0.0  +27.2 / 0.0  0         0    17
-``snz_link_mgr``        41.9   70.2 x 70.2    +62.3 / 0.0  +53.8 / 0.0  +162.2 / 0.0  +26.4 / 0.0  0         0    46
+``snz_link_mgr``        41.8   70.2 x 70.2    +66.6 / 0.0  +58.0 / 0.0  +165.6 / 0.0  +26.0 / 0.0  0         0    58
 ``snz_lane`` (reduced)  43.5   115.8 x 115.8  +92.5 / 0.0  +71.6 / 0.0  +174.6 / 0.0  +20.9 / 0.0  0         0    110
 ``snz_link_rx``         42.6   137.3 x 137.3  +98.9 / 0.0  +75.2 / 0.0  +175.9 / 0.0  +22.4 / 0.0  0         0    69
 ``snz_fec_enc``         11.8   152.6 x 152.6  +21.9 / 0.0  +64.3 / 0.0  +141.5 / 0.0  +26.4 / 0.0  0         0    77
@@ -1072,14 +1073,19 @@ core area after finishing, against 40 % at the floorplan. The layout of the
 former egress RTL (5,534 cells) had also passed, with +50.5 ps setup on the
 pop exception from ``i_str_slots`` to ``o_str_pop`` and +23.1 ps hold.
 
-The link manager layout of the present RTL (13,526 cells) passes every check
-of section 11.9.1. Its worst setup path is a registered transmit fail map
-output (``o_tx_fail_map``, +62.3 ps at ``WC``), and its worst hold path a
-registered sideband output (``o_sb_tx_data``, +26.4 ps at ``BC``). Detailed
-routing took 19 of the 46 minutes and left 3,515 violations after its first
-pass, then 487, 301, 6, 1 and 1, and none after its last. The run peaked at
-6.9 GB. An earlier layout of the RTL before the transmit retrain output had
-also passed, with ``NUM_CORES=3`` (+70.2 ps setup and +26.7 ps hold).
+The link manager layout of the present RTL (13,547 cells) passes every check
+of section 11.9.1. It ran from its plan row with ``NUM_CORES=5 make pnr
+PNR_ONLY=snz_link_mgr``, beside testbench builds at two jobs and a unit
+synthesis run. Its worst setup path is a registered receive fail map output
+(``o_rx_fail_map``, +66.6 ps at ``WC``), and its worst hold path a registered
+pool size output (``o_far_pool``, +26.0 ps at ``BC``). The paths between the
+two clocks have +1,475.6 ps or more against their bound (section 11.3.3), the
+worst from the held command address to its core copy. Detailed routing took
+44 of the 58 minutes and left 3,552 violations after its first pass, then
+461, 279 and 9, and none after its last. The run peaked at 6.0 GB. Earlier
+layouts of older RTL, before the restart on a HELLO echo and with the two
+clocks declared asynchronous, had also passed (+62.3 ps setup and +26.4 ps
+hold).
 
 The lane layout at its reduced size passes every check of section 11.9.1 in
 its second attempt, with the settings of its plan row (section 11.9.2). Its
