@@ -116,6 +116,17 @@ class snz_tb_cxs_driver;
   bit                   req_at_reset_end;
   bit                   in_reset;
 
+  // Credit rule breaks, off until armed. With no credit held and no packet
+  // open in RUN, one flit of a whole marked packet (or one CXSCRDRTN) goes
+  // in the next clock with a grant on the pins, or, with break_before set,
+  // in clock break_from if that clock has no grant. The flit is a raw flit,
+  // so the model expects it dropped.
+  bit                   break_armed;
+  bit                   break_return;
+  bit                   break_before;
+  longint               break_from;
+  longint               breaks_sent;
+
   function new(snz_tb_cfg c, virtual snz_tb_cxs_if v, virtual snz_tb_die_if d,
                int unsigned die_index, int unsigned port_index);
     cfg  = c;
@@ -412,6 +423,7 @@ class snz_tb_cxs_driver;
         if ((hint && !ignore_hint) || hold_stop) begin
           req = 1'b0;
         end else begin
+          if (break_armed && credits == 0 && cur == null) break_send(data, cntl, prc, last, valid, rtn, raw);
           if (credits > 0 && raw_data.size() != 0) begin
             data  = raw_data.pop_front();
             cntl  = raw_cntl.pop_front();
@@ -513,6 +525,38 @@ class snz_tb_cxs_driver;
       vif.activereq    = 1'b1;
       vif.activereqchk = 1'b0;
     end
+  endfunction
+
+  // One flit or return without a credit, in the clock chosen against the
+  // grant that the port drives in this clock
+  function void break_send(inout bit [511:0] data, inout bit [35:0] cntl, inout bit [2:0] prc,
+                           inout bit last, inout bit valid, inout bit rtn, inout bit raw);
+    bit grant_now;
+    grant_now = vif.crdgnt === 1'b1;
+    if (break_before) begin
+      if (snz_tb_cycle < break_from) return;
+      break_armed = 1'b0;
+      if (grant_now || snz_tb_cycle != break_from) return;
+    end else begin
+      if (!grant_now) return;
+      break_armed = 1'b0;
+    end
+    breaks_sent++;
+    if (break_return) begin
+      rtn = 1'b1;
+      return;
+    end
+    for (int i = 0; i < 16; i++) data[32*i+:32] = rng.next();
+    data[15:0]             = 16'hF000 | 16'(breaks_sent[11:0]);
+    data[23:16]            = 8'(16 * die + port);
+    cntl                   = '0;
+    cntl[cfg.start_pos(0)] = 1'b1;
+    cntl[cfg.end_pos(0)]   = 1'b1;
+    set_field(cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w, 3);
+    prc                    = 3'd0;
+    last                   = 1'b1;
+    valid                  = 1'b1;
+    raw                    = 1'b1;
   endfunction
 
   function void inject(bit valid);
@@ -1087,6 +1131,104 @@ class snz_tb_cxs_monitor;
       snz_tb_log::check(vif.lastchk == ~vif.last, {name, ": CXSLASTCHK parity"});
     end
     decode();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (enabled) sample();
+    end
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Credits outstanding at the pins of an ingress port
+// -----------------------------------------------------------------------------
+// A grant on the pins in clock t backs flits and returns from clock t + 1 on.
+// A flit takes a credit ahead of a return in the same clock, and one that
+// finds none is recorded with the grants of its own clock and the next.
+class snz_tb_credit_monitor;
+  virtual snz_tb_cxs_if vif;
+  virtual snz_tb_die_if dif;
+  string                name;
+  bit                   enabled = 1'b1;
+
+  int                   outstanding;
+  int                   most;
+  longint               grants;
+  longint               flits;
+  longint               returns;
+  longint               last_grant;
+
+  // Flits and returns without a credit
+  longint               bad_cycle [$];
+  bit                   bad_return [$];
+  bit                   bad_grant_same [$];
+  bit                   bad_grant_next [$];
+  bit                   next_pending;
+
+  function new(virtual snz_tb_cxs_if v, virtual snz_tb_die_if d, string port_name);
+    vif  = v;
+    dif  = d;
+    name = port_name;
+  endfunction
+
+  function void bad(bit is_return, bit grant);
+    bad_cycle.push_back(snz_tb_cycle);
+    bad_return.push_back(is_return);
+    bad_grant_same.push_back(grant);
+    bad_grant_next.push_back(1'b0);
+    next_pending = 1'b1;
+    snz_tb_log::info($sformatf("%s: %s without a credit, grant %0d in the same clock", name,
+                               is_return ? "CXSCRDRTN" : "flit", grant));
+  endfunction
+
+  // Flits and returns without a credit from entry first on, by kind and by
+  // the clock of the grant
+  function int unsigned count_bad(int unsigned first, bit is_return, bit same, bit next);
+    int unsigned total;
+    total = 0;
+    for (int unsigned i = first; i < bad_cycle.size(); i++) begin
+      if (bad_return[i] == is_return && bad_grant_same[i] == same && bad_grant_next[i] == next) total++;
+    end
+    return total;
+  endfunction
+
+  function void sample();
+    bit grant;
+    bit has_bad;
+    if (!dif.rst_n) begin
+      outstanding  = 0;
+      next_pending = 1'b0;
+      return;
+    end
+    grant = vif.crdgnt === 1'b1;
+    if (next_pending) begin
+      bad_grant_next[bad_grant_next.size()-1] = grant;
+      next_pending = 1'b0;
+    end
+    has_bad = 1'b0;
+    if (vif.valid === 1'b1) begin
+      flits++;
+      if (outstanding > 0) outstanding--;
+      else begin
+        bad(1'b0, grant);
+        has_bad = 1'b1;
+      end
+    end
+    if (vif.crdrtn === 1'b1) begin
+      returns++;
+      if (outstanding > 0) outstanding--;
+      else if (!has_bad) bad(1'b1, grant);
+    end
+    if (grant) begin
+      grants++;
+      outstanding++;
+      last_grant = snz_tb_cycle;
+    end
+    if (outstanding > most) most = outstanding;
+    snz_tb_log::check(outstanding <= 15, $sformatf("%s: %0d credits outstanding at the pins, more than 15", name,
+                                                   outstanding));
   endfunction
 
   task run();

@@ -12,6 +12,21 @@ class snz_tb_port_sink extends snz_tb_sink;
   endfunction
 endclass
 
+// Passes packets on, counting those of flits sent without a credit
+class snz_tb_marker_sink extends snz_tb_sink;
+  snz_tb_sink next;
+  longint     marked;
+
+  function new(snz_tb_sink next_sink);
+    next = next_sink;
+  endfunction
+
+  virtual function void put(int unsigned die, int unsigned port, snz_tb_pkt pkt);
+    if (pkt.data.size() >= 2 && pkt.data[1][7:4] == 4'hF) marked++;
+    next.put(die, port, pkt);
+  endfunction
+endclass
+
 class snz_tb_port_tests;
 
   // ---------------------------------------------------------------------------
@@ -1437,6 +1452,191 @@ class snz_tb_port_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Flits and returns without a credit next to a grant
+  // ---------------------------------------------------------------------------
+  // The far egress of one stream holds back its grants until the ingress
+  // queue is full and the upstream holds no credit. When the far egress
+  // grants again, the upstream sends a flit or a return in the clock of the
+  // first grant, or in the clock before it, which is predicted from the
+  // delay of the first grant in the earlier cases and taken only when the
+  // pins show it. Each is ignored and counted, the upstream then spends the
+  // credits it holds, and then keeps every credit until 15 are outstanding
+  // at the pins.
+  static task credit_race(snz_tb_env env);
+    int unsigned          d;
+    int unsigned          p;
+    snz_tb_cxs_driver     drv;
+    snz_tb_cxs_responder  far_rsp;
+    snz_tb_credit_monitor mon;
+    snz_tb_marker_sink    marker;
+    string                port_name;
+    string                case_name [4] = '{"flit in the clock of a grant", "return in the clock of a grant",
+                                            "flit in the clock before a grant", "return in the clock before a grant"};
+    int unsigned          seen [longint];
+    longint               latency;
+    int unsigned          attempts;
+    int unsigned          bad_returns;
+    d = 0;
+    p = env.cfg.ports - 1;
+    port_name = $sformatf("die %s ingress %0d", die_name[d], p);
+    drv = env.drv[d][p];
+    far_rsp = env.rsp[1-d][p];
+    mon = new(env.ing_vif[d][p], env.dif[d], port_name);
+    fork
+      mon.run();
+    join_none
+    env.bring_up();
+    marker = new(env.emon[1-d][p].sink);
+    env.emon[1-d][p].sink = marker;
+
+    // Packets of one slot, so that no packet is open between flits
+    drv.len_min        = 4;
+    drv.len_max        = 16;
+    drv.group_pkts_max = 1;
+    drv.pkt_limit      = drv.generated + 64'd1_000_000_000;
+    env.clocks(1000);
+    latency  = -1;
+    attempts = 16;
+
+    for (int c = 0; c < 4; c++) begin
+      bit is_return;
+      bit ahead;
+      bit hit;
+      is_return = c % 2 == 1;
+      ahead     = c >= 2;
+      hit       = 1'b0;
+      for (int attempt = 0; attempt < attempts && !hit; attempt++) begin
+        longint      ing_base [5];
+        longint      egr_base [2];
+        longint      ing_delta [5];
+        longint      egr_delta [2];
+        longint      start_cycle;
+        longint      release_cycle;
+        longint      first_grant;
+        longint      grants0;
+        longint      breaks0;
+        longint      flits0;
+        int unsigned first;
+        int unsigned items;
+        int unsigned bad_flits;
+        int unsigned wanted;
+        bit          stalled;
+
+        // Ingress queue full, no credit held and none granted
+        far_rsp.grant_pct = 0;
+        start_cycle       = snz_tb_cycle;
+        stalled           = 1'b0;
+        while (!stalled && snz_tb_cycle - start_cycle < 20000) begin
+          env.clocks(1);
+          env.model.last_progress = snz_tb_cycle;
+          stalled = snz_tb_cycle - mon.last_grant > 100 && drv.credits == 0 && mon.outstanding == 0
+                    && drv.cur == null && drv.has_work();
+        end
+        snz_tb_log::check(stalled, $sformatf("credit_race: %s still granting 20000 clocks after the far egress stopped",
+                                             port_name));
+        if (!stalled) break;
+        read_counts(env, d, p, ing_base, egr_base);
+        env.model.last_progress = snz_tb_cycle;
+
+        // Far egress released on the first beat of a far link flit, the break
+        // armed against the first grant. The delay of the first grant still
+        // varies by a few clocks, so a clock before one is aimed at with the
+        // delay seen most often.
+        while ((snz_tb_cycle - env.lmon[1-d].phase) % env.cfg.beats != 0) env.clocks(1);
+        first            = mon.bad_cycle.size();
+        breaks0          = drv.breaks_sent;
+        grants0          = mon.grants;
+        release_cycle    = snz_tb_cycle;
+        drv.break_return = is_return;
+        drv.break_before = ahead;
+        drv.break_from   = release_cycle + latency - 1;
+        drv.break_armed  = 1'b1;
+        far_rsp.grant_pct = 100;
+        first_grant      = -1;
+        while ((drv.break_armed || first_grant < 0) && snz_tb_cycle - release_cycle < 5000) begin
+          env.clocks(1);
+          if (first_grant < 0 && mon.grants != grants0) first_grant = mon.last_grant;
+        end
+        drv.break_armed = 1'b0;
+
+        // A flit two clocks or more ahead of a grant may hold it back
+        if (first_grant >= 0 && (mon.bad_cycle.size() == first || mon.bad_cycle[first] >= first_grant - 1)) begin
+          longint delay;
+          delay = first_grant - release_cycle;
+          if (!seen.exists(delay)) seen[delay] = 0;
+          seen[delay]++;
+          if (latency < 0 || seen[delay] > seen[latency] || (seen[delay] == seen[latency] && delay > latency)) begin
+            latency = delay;
+          end
+        end
+
+        // The upstream spends what it holds
+        flits0 = drv.flits_sent;
+        for (int i = 0; i < 400; i += 16) begin
+          env.clocks(16);
+          env.model.last_progress = snz_tb_cycle;
+        end
+        snz_tb_log::check(drv.flits_sent > flits0,
+                          $sformatf("credit_race: %s sent no flit after the %s", port_name, case_name[c]));
+
+        items     = mon.bad_cycle.size() - first;
+        bad_flits = 0;
+        for (int i = first; i < mon.bad_cycle.size(); i++) if (!mon.bad_return[i]) bad_flits++;
+        wanted = ahead ? mon.count_bad(first, is_return, 1'b0, 1'b1)
+                        : mon.count_bad(first, is_return, 1'b1, 1'b0) + mon.count_bad(first, is_return, 1'b1, 1'b1);
+        hit = wanted != 0;
+        $display("MEASURE credit_race %s, attempt %0d: first grant %0d clocks after the release, %0d sent, %0d without a credit at the pins, %0d of them the case",
+                 case_name[c], attempt, first_grant - release_cycle, drv.breaks_sent - breaks0, items, wanted);
+        snz_tb_log::check(items == drv.breaks_sent - breaks0,
+                          $sformatf("credit_race: %s: %0d flit(s) or return(s) without a credit at the pins, %0d sent as such",
+                                    port_name, items, drv.breaks_sent - breaks0));
+        ing_delta = '{bad_flits, 0, items, 0, 0};
+        egr_delta = '{0, 0};
+        expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, {"credit_race, ", case_name[c]});
+
+        // The upstream keeps every credit
+        keep_credits(env, drv, mon, {"credit_race, ", case_name[c]});
+      end
+      snz_tb_log::check(hit, $sformatf("credit_race: %s: no %s in %0d attempts", port_name, case_name[c], attempts));
+    end
+
+    // Later packets of every length
+    far_rsp.grant_pct  = 100;
+    drv.len_min        = 16;
+    drv.len_max        = 512;
+    drv.group_pkts_max = 4;
+    drv.pkt_limit      = drv.generated + 300;
+    env.drain(300000);
+    bad_returns = 0;
+    foreach (mon.bad_return[i]) if (mon.bad_return[i]) bad_returns++;
+    $display("MEASURE credit_race %s: %0d flit(s) and %0d return(s) without a credit, at most %0d credits outstanding, %0d marked packet(s) at the far egress",
+             port_name, mon.bad_cycle.size() - bad_returns, bad_returns, mon.most, marker.marked);
+    snz_tb_log::check(marker.marked == 0,
+                      $sformatf("credit_race: %0d packet(s) of flits without a credit reached die %s", marker.marked,
+                                die_name[1-d]));
+    env.final_checks();
+  endtask
+
+  // Upstream with no packet left: every credit granted is held, and the port
+  // grants until exactly 15 are outstanding
+  static task keep_credits(snz_tb_env env, snz_tb_cxs_driver drv, snz_tb_credit_monitor mon, string label);
+    longint limit;
+    longint start_cycle;
+    limit         = drv.pkt_limit;
+    drv.pkt_limit = drv.generated;
+    start_cycle   = snz_tb_cycle;
+    while (drv.has_work() && snz_tb_cycle - start_cycle < 5000) env.clocks(1);
+    for (int i = 0; i < 400; i += 16) begin
+      env.clocks(16);
+      env.model.last_progress = snz_tb_cycle;
+    end
+    snz_tb_log::check(mon.outstanding == 15 && drv.credits == 15,
+                      $sformatf("%s: %0d credits outstanding at the pins and %0d held by the upstream that keeps them, expected 15",
+                                label, mon.outstanding, drv.credits));
+    drv.pkt_limit = limit;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
@@ -1452,6 +1652,7 @@ class snz_tb_port_tests;
       "egr_deact":        egr_deact(env);
       "placement":        placement(env);
       "no_credit":        no_credit(env);
+      "credit_race":      credit_race(env);
       "cont_exhaust":     cont_exhaust(env);
       "core_reset_ports": core_reset_ports(env);
       "apb_reset_ports":  apb_reset_ports(env);
