@@ -396,7 +396,9 @@ class snz_tb_lane_monitor;
       snz_tb_log::check(follows == 0,
                         $sformatf("%s: PRBS-31 broken on %0d of %0d lanes", name,
                                   cfg.phys_lanes - follows - starts, cfg.phys_lanes));
-      snz_tb_log::check(now - prbs_start >= prbs_min - 2,
+      // A link down ends the PRBS step at once, so a run that ends inside a
+      // loss event may be short
+      snz_tb_log::check(now - prbs_start >= prbs_min - 2 || (model != null && model.loss_window),
                         $sformatf("%s: PRBS run of %0d clocks, shorter than the PRBS time of %0d",
                                   name, now - prbs_start, prbs_min));
     end

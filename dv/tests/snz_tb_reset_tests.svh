@@ -1,18 +1,40 @@
 // =============================================================================
 // snz_tb_reset_tests.svh
-// Short core resets with the link active
+// Short core resets and core resets during training
 // =============================================================================
 
 class snz_tb_reset_tests;
 
   localparam bit [11:0] ID              = 12'h000;
+  localparam bit [11:0] LINK_STATUS     = 12'h014;
+  localparam bit [11:0] TRAIN_TIMEOUT   = 12'h040;
   localparam bit [11:0] IRQ_STATUS      = 12'h050;
   localparam bit [11:0] IRQ_ENABLE      = 12'h054;
   localparam bit [31:0] ID_VALUE        = 32'h534E_5A44;
+  localparam bit [31:0] TRAIN_RESET     = 32'd100000;
+  localparam bit [3:0]  STATE_PRBS      = 4'd2;
+  localparam bit [3:0]  STATE_MAP_XCHG  = 4'd3;
+  localparam bit [3:0]  STATE_ALIGN     = 4'd4;
   localparam bit [3:0]  STATE_ACTIVE    = 4'd6;
+  localparam bit [3:0]  STATE_LINK_DOWN = 4'd8;
 
   static function string die_name(int unsigned d);
     return d == 0 ? "A" : "B";
+  endfunction
+
+  static function string state_name(bit [3:0] state);
+    case (state)
+      4'd0:    return "DISABLED";
+      4'd1:    return "HANDSHAKE";
+      4'd2:    return "PRBS";
+      4'd3:    return "MAP_XCHG";
+      4'd4:    return "ALIGN";
+      4'd5:    return "CREDIT_INIT";
+      4'd6:    return "ACTIVE";
+      4'd7:    return "RETRAIN";
+      4'd8:    return "LINK_DOWN";
+      default: return $sformatf("state %0d", state);
+    endcase
   endfunction
 
   // Core reset pin of one die low for a whole number of clocks. Applied and
@@ -36,6 +58,25 @@ class snz_tb_reset_tests;
         end
       join_none
     end
+  endtask
+
+  // Both resets of both dies, held for more than three PCLK periods, then
+  // the PHY ready. Edges as in pulse_reset.
+  static task power_up(snz_tb_env env);
+    @(posedge env.dif[0].clk);
+    for (int d = 0; d < 2; d++) begin
+      env.dif[d].rst_n     <= 1'b0;
+      env.dif[d].phy_ready <= 1'b0;
+      env.aif[d].presetn   <= 1'b0;
+    end
+    env.clocks(32);
+    for (int d = 0; d < 2; d++) begin
+      env.dif[d].rst_n   <= 1'b1;
+      env.aif[d].presetn <= 1'b1;
+    end
+    env.clocks(8);
+    for (int d = 0; d < 2; d++) env.dif[d].phy_ready <= 1'b1;
+    env.clocks(1);
   endtask
 
   // Link in use again: both sides ACTIVE in LINK_STATUS terms, flits with a
@@ -218,12 +259,115 @@ class snz_tb_reset_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Core reset of one die while the far die trains in its first session
+  // ---------------------------------------------------------------------------
+  // The far die is in PRBS, MAP_XCHG or ALIGN of the first training after
+  // power-up when the near die's reset pin goes low for 5 to 20 clocks, with
+  // train_timeout at its reset value. The far die must see the restart and
+  // both train again at once. The bound is twice the undisturbed training
+  // time measured at the start of the test plus 1,000 clocks, which covers
+  // the 64 clocks of LINK_DOWN and a new handshake.
+  static task reset_in_training(snz_tb_env env);
+    bit [3:0] targets [3] = '{STATE_PRBS, STATE_MAP_XCHG, STATE_ALIGN};
+    longint   train;
+    longint   bound;
+    bit [31:0] value;
+
+    // Undisturbed training from power-up
+    power_up(env);
+    wait_in_use(env, 300000, train);
+    snz_tb_log::check(train > 0, "reset_in_training: link not in use within 300000 clocks of power-up");
+    if (train < 0) return;
+    bound = 2 * train + 1000;
+    $display("MEASURE reset_in_training: training from power-up takes %0d clocks, bound %0d clocks", train, bound);
+    for (int d = 0; d < 2; d++) begin
+      env.read_reg(d, TRAIN_TIMEOUT, value);
+      snz_tb_log::check(value == TRAIN_RESET,
+                        $sformatf("reset_in_training: die %s TRAIN_TIMEOUT reads %0d, not its reset value %0d",
+                                  die_name(d), value, TRAIN_RESET));
+    end
+    snz_tb_log::check(bound * 10 < longint'(TRAIN_RESET),
+                      $sformatf("reset_in_training: bound of %0d clocks not far below train_timeout", bound));
+    env.traffic(4, 512, 2, 0, 0);
+    send_and_check(env, 10, "reset_in_training after power-up");
+
+    foreach (targets[c]) begin
+      int unsigned near;
+      int unsigned far;
+      int unsigned length;
+      longint      start_cycle;
+      longint      relink;
+      bit [3:0]    far_at_reset;
+      bit [3:0]    far_at_release;
+      bit          far_down;
+      string       label;
+
+      near   = c % 2 == 0 ? 1 : 0;
+      far    = 1 - near;
+      length = env.rng.range(5, 20);
+      label  = $sformatf("reset_in_training: %0d-clock core reset of die %s with die %s in %s", length,
+                         die_name(near), die_name(far), state_name(targets[c]));
+
+      // Power-up, the first session of both dies, and a few clocks into
+      // the state (PRBS lasts at least 256 clocks)
+      power_up(env);
+      start_cycle = snz_tb_cycle;
+      while (env.dif[far].link_state != targets[c] && snz_tb_cycle - start_cycle < 50000) env.clocks(1);
+      snz_tb_log::check(env.dif[far].link_state == targets[c],
+                        $sformatf("%s: die %s never reached %s after power-up", label, die_name(far),
+                                  state_name(targets[c])));
+      if (env.dif[far].link_state != targets[c]) continue;
+      if (targets[c] == STATE_PRBS) env.clocks(env.rng.range(0, 150));
+
+      // Near reset pin low for length clocks, the far state seen at both ends
+      @(posedge env.dif[near].clk);
+      far_at_reset = 4'(env.dif[far].link_state);
+      env.dif[near].rst_n <= 1'b0;
+      env.loss_begin(label);
+      repeat (length) @(posedge env.dif[near].clk);
+      far_at_release = 4'(env.dif[far].link_state);
+      env.dif[near].rst_n <= 1'b1;
+      snz_tb_log::info($sformatf("%s: die %s in %s when the reset pin fell and %s when it rose", label,
+                                 die_name(far), state_name(far_at_reset), state_name(far_at_release)));
+      snz_tb_log::check(far_at_reset == targets[c],
+                        $sformatf("%s: die %s in %s when the reset pin fell", label, die_name(far),
+                                  state_name(far_at_reset)));
+
+      // Both ACTIVE and in use again within the bound. Waiting goes on past
+      // it up to train_timeout and a margin, to measure what a miss costs.
+      start_cycle = snz_tb_cycle;
+      far_down    = 1'b0;
+      relink      = -1;
+      while (snz_tb_cycle - start_cycle < longint'(TRAIN_RESET) + 20000) begin
+        env.clocks(1);
+        far_down |= env.dif[far].link_state == STATE_LINK_DOWN;
+        if (link_in_use(env)) begin
+          relink = snz_tb_cycle - start_cycle;
+          break;
+        end
+      end
+      env.model.loss_end();
+      $display("MEASURE %s: link in use again %0d clocks after the reset, bound %0d", label, relink, bound);
+      snz_tb_log::check(relink >= 0 && relink <= bound,
+                        $sformatf("%s: link in use again after %0d clocks (-1 for never), bound %0d", label, relink,
+                                  bound));
+      snz_tb_log::check(far_down, $sformatf("%s: die %s never passed through LINK_DOWN", label, die_name(far)));
+      if (relink < 0) return;
+
+      // Traffic both ways
+      send_and_check(env, 10, label);
+    end
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
     found = 1'b1;
     case (name)
       "short_core_reset":  short_core_reset(env);
+      "reset_in_training": reset_in_training(env);
       default: found = 1'b0;
     endcase
   endtask
