@@ -354,7 +354,7 @@ class snz_tb_cxs_driver;
   // Sample at the rising edge
   function void sample();
     bit ack_now;
-    if (!dif.cxs_rst_n) begin
+    if (!dif.rst_n) begin
       reset_clocks++;
       return;
     end
@@ -405,7 +405,7 @@ class snz_tb_cxs_driver;
     last  = vif.last;
 
     // An upstream in reset loses the packet it was sending and its queue
-    if (!dif.cxs_rst_n) begin
+    if (!dif.rst_n) begin
       clear();
       if (cur != null) dropped++;
       cur = null;
@@ -515,7 +515,7 @@ class snz_tb_cxs_driver;
     inject(valid);
 
     // Request, flit and return with good parity while the port is in reset
-    if (!dif.cxs_rst_n && drive_in_reset) begin
+    if (!dif.rst_n && drive_in_reset) begin
       vif.valid        = 1'b1;
       vif.validchk     = 1'b0;
       vif.cntl         = 36'h1;
@@ -695,7 +695,7 @@ class snz_tb_cxs_responder;
     else req_pair_stable = 0;
     req_pair_prev = {vif.activereq, vif.activereqchk};
 
-    if (!dif.cxs_rst_n) begin
+    if (!dif.rst_n) begin
       reset_clocks++;
       if (reset_clocks > 2) begin
         snz_tb_log::check(!vif.valid, {name, ": CXSVALID driven in reset"});
@@ -754,7 +754,7 @@ class snz_tb_cxs_responder;
 
   function void drive();
     grant = 1'b0;
-    if (!dif.cxs_rst_n) begin
+    if (!dif.rst_n) begin
       clear();
     end else begin
       if (!ack) begin
@@ -810,7 +810,7 @@ class snz_tb_cxs_responder;
     vif.deacthintchk = ~hint;
 
     // Error injection
-    if (dif.cxs_rst_n && stray_grant && !grant) begin
+    if (dif.rst_n && stray_grant && !grant) begin
       vif.crdgnt    = 1'b1;
       vif.crdgntchk = 1'b0;
       stray_grant   = 1'b0;
@@ -825,7 +825,7 @@ class snz_tb_cxs_responder;
       flip_deacthintchk = 1'b0;
       flips_done++;
     end
-    if (!dif.cxs_rst_n && drive_in_reset) begin
+    if (!dif.rst_n && drive_in_reset) begin
       vif.crdgnt       = 1'b1;
       vif.crdgntchk    = 1'b0;
       vif.activeack    = 1'b1;
@@ -1088,7 +1088,7 @@ class snz_tb_cxs_monitor;
   endfunction
 
   function void sample();
-    if (!dif.cxs_rst_n) begin
+    if (!dif.rst_n) begin
       cur         = null;
       group_slots = 0;
       reset_clocks++;

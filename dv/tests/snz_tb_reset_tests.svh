@@ -39,25 +39,13 @@ class snz_tb_reset_tests;
 
   // Core reset pin of one die low for a whole number of clocks. Applied and
   // released with a nonblocking update on a clock edge, so that the adapter,
-  // the CXS agents and the monitors see the same clocks in reset. After a
-  // single clock the CXS agents stay in reset one clock more, because the
-  // adapter outputs still show the state from before the reset then.
+  // the CXS agents and the monitors see the same clocks in reset.
   static task pulse_reset(snz_tb_env env, int unsigned d, int unsigned length, string label);
     @(posedge env.dif[d].clk);
     env.dif[d].rst_n <= 1'b0;
     env.loss_begin(label);
     repeat (length) @(posedge env.dif[d].clk);
     env.dif[d].rst_n <= 1'b1;
-    if (length == 1) begin
-      automatic virtual snz_tb_die_if held = env.dif[d];
-      held.cxs_hold <= 1'b1;
-      fork
-        begin
-          @(posedge held.clk);
-          held.cxs_hold <= 1'b0;
-        end
-      join_none
-    end
   endtask
 
   // Both resets of both dies, held for more than three PCLK periods, then
