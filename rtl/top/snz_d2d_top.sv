@@ -192,6 +192,37 @@ module snz_d2d_top
     rst_n_r <= i_rst_n;
   end
 
+  // CXS handshake outputs of the units ahead of the reset mask
+  logic [NUM_PORTS-1:0] ing_grant;
+  logic [NUM_PORTS-1:0] ing_grant_chk;
+  logic [NUM_PORTS-1:0] ing_ack;
+  logic [NUM_PORTS-1:0] ing_ack_chk;
+  logic [NUM_PORTS-1:0] ing_hint;
+  logic [NUM_PORTS-1:0] ing_hint_chk;
+  logic [NUM_PORTS-1:0] egr_valid;
+  logic [NUM_PORTS-1:0] egr_valid_chk;
+  logic [NUM_PORTS-1:0] egr_return;
+  logic [NUM_PORTS-1:0] egr_return_chk;
+  logic [NUM_PORTS-1:0] egr_req;
+  logic [NUM_PORTS-1:0] egr_req_chk;
+
+  // In the clock in which the units enter reset their registered outputs still
+  // hold the state from before it. The handshake outputs are forced to their
+  // reset values in that clock, because an interface that leaves a one-clock
+  // reset with the pin would take a grant, flit, return or request from them.
+  assign o_ing_cxscrdgnt        = ing_grant & {NUM_PORTS{rst_n_r}};
+  assign o_ing_cxscrdgntchk     = ing_grant_chk | {NUM_PORTS{!rst_n_r}};
+  assign o_ing_cxsactiveack     = ing_ack & {NUM_PORTS{rst_n_r}};
+  assign o_ing_cxsactiveackchk  = ing_ack_chk | {NUM_PORTS{!rst_n_r}};
+  assign o_ing_cxsdeacthint     = ing_hint | {NUM_PORTS{!rst_n_r}};
+  assign o_ing_cxsdeacthintchk  = ing_hint_chk & {NUM_PORTS{rst_n_r}};
+  assign o_egr_cxsvalid         = egr_valid & {NUM_PORTS{rst_n_r}};
+  assign o_egr_cxsvalidchk      = egr_valid_chk | {NUM_PORTS{!rst_n_r}};
+  assign o_egr_cxscrdrtn        = egr_return & {NUM_PORTS{rst_n_r}};
+  assign o_egr_cxscrdrtnchk     = egr_return_chk | {NUM_PORTS{!rst_n_r}};
+  assign o_egr_cxsactivereq     = egr_req & {NUM_PORTS{rst_n_r}};
+  assign o_egr_cxsactivereqchk  = egr_req_chk | {NUM_PORTS{!rst_n_r}};
+
   // ---------------------------------------------------------------------------
   // CXS ingress ports
   // ---------------------------------------------------------------------------
@@ -218,12 +249,12 @@ module snz_d2d_top
       .i_cxscrdrtnchk     (i_ing_cxscrdrtnchk[p]),
       .i_cxsactivereq     (i_ing_cxsactivereq[p]),
       .i_cxsactivereqchk  (i_ing_cxsactivereqchk[p]),
-      .o_cxscrdgnt        (o_ing_cxscrdgnt[p]),
-      .o_cxscrdgntchk     (o_ing_cxscrdgntchk[p]),
-      .o_cxsactiveack     (o_ing_cxsactiveack[p]),
-      .o_cxsactiveackchk  (o_ing_cxsactiveackchk[p]),
-      .o_cxsdeacthint     (o_ing_cxsdeacthint[p]),
-      .o_cxsdeacthintchk  (o_ing_cxsdeacthintchk[p]),
+      .o_cxscrdgnt        (ing_grant[p]),
+      .o_cxscrdgntchk     (ing_grant_chk[p]),
+      .o_cxsactiveack     (ing_ack[p]),
+      .o_cxsactiveackchk  (ing_ack_chk[p]),
+      .o_cxsdeacthint     (ing_hint[p]),
+      .o_cxsdeacthintchk  (ing_hint_chk[p]),
       .i_link_active      (link_active),
       .i_quarantine_clear (cfg.quarantine_clear[p]),
       .o_q_slots          (q_slots[p]),
@@ -488,8 +519,8 @@ module snz_d2d_top
     ) u_egress (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n_r),
-      .o_cxsvalid         (o_egr_cxsvalid[p]),
-      .o_cxsvalidchk      (o_egr_cxsvalidchk[p]),
+      .o_cxsvalid         (egr_valid[p]),
+      .o_cxsvalidchk      (egr_valid_chk[p]),
       .o_cxsdata          (o_egr_cxsdata[p]),
       .o_cxsdatachk       (o_egr_cxsdatachk[p]),
       .o_cxscntl          (o_egr_cxscntl[p]),
@@ -498,10 +529,10 @@ module snz_d2d_top
       .o_cxsprcltypechk   (o_egr_cxsprcltypechk[p]),
       .o_cxslast          (o_egr_cxslast[p]),
       .o_cxslastchk       (o_egr_cxslastchk[p]),
-      .o_cxscrdrtn        (o_egr_cxscrdrtn[p]),
-      .o_cxscrdrtnchk     (o_egr_cxscrdrtnchk[p]),
-      .o_cxsactivereq     (o_egr_cxsactivereq[p]),
-      .o_cxsactivereqchk  (o_egr_cxsactivereqchk[p]),
+      .o_cxscrdrtn        (egr_return[p]),
+      .o_cxscrdrtnchk     (egr_return_chk[p]),
+      .o_cxsactivereq     (egr_req[p]),
+      .o_cxsactivereqchk  (egr_req_chk[p]),
       .i_cxscrdgnt        (i_egr_cxscrdgnt[p]),
       .i_cxscrdgntchk     (i_egr_cxscrdgntchk[p]),
       .i_cxsactiveack     (i_egr_cxsactiveack[p]),
