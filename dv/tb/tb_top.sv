@@ -32,6 +32,16 @@ module tb_top #(
 
   always @(posedge clk) snz_tb_cycle <= snz_tb_cycle + 1;
 
+  // The adapter registers its core reset, so its units are first reset at the
+  // second clock edge and hold their random start state at the first.
+  // Assertions are therefore switched on at the falling edge after the second.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // ---------------------------------------------------------------------------
   // Interfaces
   // ---------------------------------------------------------------------------
