@@ -351,7 +351,7 @@ module snz_cxs_ingress
     quarantined_r |-> !o_cxscrdgnt);
 
   snz_ing_hint_when_down_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (quarantined_r || $past(!i_link_active)) |-> o_cxsdeacthint);
+    (quarantined_r || $past(i_rst_n && !i_link_active)) |-> o_cxsdeacthint);
 
   snz_ing_reset_stop_a: assert property (@(posedge i_clk)
     !i_rst_n |=> (state == CXS_STOP && !o_cxscrdgnt && !o_cxsactiveack && q_count == '0));

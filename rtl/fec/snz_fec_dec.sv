@@ -168,6 +168,21 @@ module snz_fec_dec
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
+  // clocks, and a check that reads k clocks back waits for it, because a core
+  // reset of any length clears what that check compares with.
+  localparam int unsigned LOOK_BACK = 2;
+
+  logic [LOOK_BACK-1:0] out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
+    end
+  end
+
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_fec_dec_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -175,7 +190,7 @@ module snz_fec_dec
 
   snz_fec_dec_no_spurious_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $past(i_valid, 2));
+    out_of_reset_r[1] && o_valid |-> $past(i_valid, 2));
 
   snz_fec_dec_one_outcome_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -263,7 +263,8 @@ module snz_lane_align
     delay_r <= DELAY_W'(DESKEW_CLOCKS));
 
   snz_align_lock_from_confirm: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (lock_r == LOCK_LOCKED) && ($past(lock_r) != LOCK_LOCKED) |-> $past(lock_r) == LOCK_CONFIRM);
+    $past(i_rst_n) && (lock_r == LOCK_LOCKED) && ($past(lock_r) != LOCK_LOCKED)
+    |-> $past(lock_r) == LOCK_CONFIRM);
   // verilog_format: on
 `endif
 

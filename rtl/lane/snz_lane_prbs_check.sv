@@ -103,16 +103,19 @@ module snz_lane_prbs_check
     o_fail == (!locked_r || (errors_r > PRBS_ERROR_W'(PRBS_ERROR_LIMIT))));
 
   snz_prbs_errors_only_locked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (errors_r != $past(errors_r)) && !$past(start_r) |-> $past(locked_r) && $past(enable_r));
+    $past(i_rst_n) && (errors_r != $past(errors_r)) && !$past(start_r)
+    |-> $past(locked_r) && $past(enable_r));
 
   snz_prbs_errors_saturate: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ($past(errors_r) == '1) && !$past(start_r) |-> (errors_r == '1));
+    $past(i_rst_n) && ($past(errors_r) == '1) && !$past(start_r) |-> (errors_r == '1));
 
   snz_prbs_hold_when_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(enable_r) && !$past(start_r) |-> $stable(locked_r) && $stable(errors_r));
+    $past(i_rst_n) && !$past(enable_r) && !$past(start_r)
+    |-> $stable(locked_r) && $stable(errors_r));
 
   snz_prbs_lock_after_run: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    locked_r && !$past(locked_r) |-> $past(good_r) && ($past(run_r) == PRBS_RUN_W'(PRBS_LOCK_WORDS - 1)));
+    $past(i_rst_n) && locked_r && !$past(locked_r)
+    |-> $past(good_r) && ($past(run_r) == PRBS_RUN_W'(PRBS_LOCK_WORDS - 1)));
   // verilog_format: on
 `endif
 

@@ -297,7 +297,7 @@ module snz_lane_rx
     o_aligned && (i_mode == LANE_ALIGN) |-> all_locked);
 
   snz_rx_valid_in_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_flit_valid |-> $past(i_mode == LANE_DATA));
+    $past(i_rst_n) && o_flit_valid |-> $past(i_mode == LANE_DATA));
 
   if (BEATS > 1) begin : g_sva_beats
     snz_rx_valid_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)

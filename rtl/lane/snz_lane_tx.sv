@@ -219,7 +219,7 @@ module snz_lane_tx
 
   // The map never moves under flits
   snz_tx_sel_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_mode == LANE_DATA) && $past(i_mode == LANE_DATA) |-> $stable(sel_r));
+    (i_mode == LANE_DATA) && $past(i_rst_n && (i_mode == LANE_DATA)) |-> $stable(sel_r));
 
   // PRBS words are never zero, and every other mode leaves unused lanes at zero
   for (genvar p = 0; p < PHYS_LANES; p++) begin : g_sva_lane

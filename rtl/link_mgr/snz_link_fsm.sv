@@ -662,26 +662,28 @@ module snz_link_fsm
 
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_fsm_legal_transition: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != $past(state_r)) |-> legal_move($past(state_r), state_r));
+    $past(i_rst_n) && (state_r != $past(state_r)) |-> legal_move($past(state_r), state_r));
 
   snz_fsm_credit_init_on_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_credit_init |-> (state_r == LINK_ACTIVE) && ($past(state_r) == LINK_CREDIT_INIT));
+    $past(i_rst_n) && o_credit_init
+    |-> (state_r == LINK_ACTIVE) && ($past(state_r) == LINK_CREDIT_INIT));
 
   snz_fsm_credit_init_before_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == LINK_ACTIVE) && ($past(state_r) == LINK_CREDIT_INIT) |-> o_credit_init);
+    $past(i_rst_n) && (state_r == LINK_ACTIVE) && ($past(state_r) == LINK_CREDIT_INIT)
+    |-> o_credit_init);
 
   snz_fsm_active_is_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_link_active |-> o_link_up);
 
   snz_fsm_map_stable_in_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tx_mode == LANE_DATA) && $past(o_tx_mode == LANE_DATA) |-> $stable(tx_map_r));
+    (o_tx_mode == LANE_DATA) && $past(i_rst_n && (o_tx_mode == LANE_DATA)) |-> $stable(tx_map_r));
 
   // Link down wins over every retrain request
   snz_fsm_down_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == LINK_ACTIVE) && i_enable && go_down |=> (state_r == LINK_DOWN));
 
   snz_fsm_retrain_cause: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == LINK_RETRAIN) && ($past(state_r) == LINK_ACTIVE)
+    $past(i_rst_n) && (state_r == LINK_RETRAIN) && ($past(state_r) == LINK_ACTIVE)
     |-> $past(go_retrain) && !$past(go_down));
 
   snz_fsm_retrain_far_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -713,15 +715,15 @@ module snz_link_fsm
     && !timed_out && !retrain_in |=> (state_r != LINK_RETRAIN));
 
   snz_fsm_pending_only_active: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retrain_pending_r |-> $past(state_r == LINK_ACTIVE));
+    $past(i_rst_n) && retrain_pending_r |-> $past(state_r == LINK_ACTIVE));
 
   // Maps are latched at the end of PRBS and applied at the end of the exchange
   snz_fsm_own_map_at_prbs_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $changed(my_map_r) |-> $past(step == LINK_PRBS) || $past(state_r == LINK_DISABLED)
-                           || $past(state_r == LINK_DOWN));
+    $past(i_rst_n) && $changed(my_map_r)
+    |-> $past(step == LINK_PRBS) || $past(state_r == LINK_DISABLED) || $past(state_r == LINK_DOWN));
 
   snz_fsm_map_applied_after_xchg: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $changed(tx_map_r) || $changed(rx_map_r)
+    $past(i_rst_n) && ($changed(tx_map_r) || $changed(rx_map_r))
     |-> $past(step == LINK_MAP_XCHG) || $past(state_r == LINK_DISABLED) || $past(state_r == LINK_DOWN));
 
   snz_fsm_map_over_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)

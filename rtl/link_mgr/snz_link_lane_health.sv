@@ -146,10 +146,11 @@ module snz_link_lane_health
 `ifndef SYNTHESIS
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_health_zero_outside_active_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(i_active) |-> (score_r == '0) && (reported_r == '0) && (at_threshold_r == '0));
+    $past(i_rst_n && !i_active)
+    |-> (score_r == '0) && (reported_r == '0) && (at_threshold_r == '0));
 
   snz_health_run_cause_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_run |-> $past(reach != '0));
+    $past(i_rst_n) && o_run |-> $past(reach != '0));
 
   for (genvar c = 0; c < CODEWORDS; c++) begin : g_codeword_a
     snz_health_lane_in_build_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -159,20 +160,20 @@ module snz_link_lane_health
   for (genvar l = 0; l < LANES; l++) begin : g_lane_a
     // Rise by 8 up to the top, fall by 1 down to zero
     snz_health_rise_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_active && counted_r && lane_hit[l]) |->
+      $past(i_rst_n && i_active && counted_r && lane_hit[l]) |->
         (32'(score_r[l]) == ((32'($past(score_r[l])) + SCORE_RISE > 32'(SCORE_MAX))
                              ? 32'(SCORE_MAX) : 32'($past(score_r[l])) + SCORE_RISE)));
 
     snz_health_fall_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_active && counted_r && !lane_hit[l]) |->
+      $past(i_rst_n && i_active && counted_r && !lane_hit[l]) |->
         (score_r[l] == (($past(score_r[l]) == '0) ? '0 : $past(score_r[l]) - 1'b1)));
 
     snz_health_hold_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_active && !counted_r) |-> (score_r[l] == $past(score_r[l])));
+      $past(i_rst_n && i_active && !counted_r) |-> (score_r[l] == $past(score_r[l])));
 
     // The compare made before the update matches the updated score
     snz_health_at_threshold_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_active && counted_r) |->
+      $past(i_rst_n && i_active && counted_r) |->
         (at_threshold_r[l] == ($past(enabled_r) && (score_r[l] >= $past(threshold_r)))));
 
     // Between two reports of a lane its score returns to zero
@@ -192,7 +193,7 @@ module snz_link_lane_health
       reach[l] |-> rearmed_r);
 
     snz_health_run_ends_at_zero_a: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(reported_r[l] && i_active) && !reported_r[l] |-> (score_r[l] == '0));
+      $past(i_rst_n && reported_r[l] && i_active) && !reported_r[l] |-> (score_r[l] == '0));
   end
   // verilog_format: on
 `endif

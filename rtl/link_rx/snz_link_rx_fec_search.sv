@@ -206,6 +206,21 @@ module snz_link_rx_fec_search
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
+  // clocks, and a check that reads k clocks back waits for it, because a core
+  // reset of any length clears what that check compares with.
+  localparam int unsigned LOOK_BACK = 3;
+
+  logic [LOOK_BACK-1:0] out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
+    end
+  end
+
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_link_rx_fec_search_start_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -218,7 +233,7 @@ module snz_link_rx_fec_search
 
   snz_link_rx_fec_search_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $past(i_start, 3));
+    out_of_reset_r[2] && o_valid |-> $past(i_start, 3));
 
   snz_link_rx_fec_search_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -378,7 +378,7 @@ module snz_link_rx_fec_window
 
   snz_link_rx_fec_advance_step_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_link_up) |-> expected_r == $past(expected_r) + FEC_SEQ_W'($past(advance)));
+    $past(i_rst_n && i_link_up) |-> expected_r == $past(expected_r) + FEC_SEQ_W'($past(advance)));
 
   snz_link_rx_fec_flit_slot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -430,11 +430,11 @@ module snz_link_rx_fec_window
 
   snz_link_rx_fec_queue_retrain_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_retrain || !i_link_up) |-> !o_nak_valid);
+    $past(i_rst_n && (i_retrain || !i_link_up)) |-> !o_nak_valid);
 
   snz_link_rx_fec_timer_missing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (timer_r != '0) |-> $past(timer_armed));
+    $past(i_rst_n) && (timer_r != '0) |-> $past(timer_armed));
 
   snz_link_rx_fec_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

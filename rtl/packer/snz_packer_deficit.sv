@@ -257,7 +257,7 @@ module snz_packer_deficit
 
   snz_deficit_quanta_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (level_added_r == level_r + $past(charge))
+    (!$past(i_rst_n) || (level_added_r == level_r + $past(charge)))
         && (added_above_r == above_th(level_added_r))
         && (plus_one_above_r == above_th(level_r + charge))
         && (plus_two_above_r == above_th(level_added_r + charge))

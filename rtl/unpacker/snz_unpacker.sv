@@ -170,7 +170,7 @@ module snz_unpacker
     flit_take |-> (run_total == (SLOT_CNT_W + 2)'(i_acc.slot_count)));
 
   snz_fatal_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(o_fatal) |-> $past(flit_bad || (|overflow)));
+    $past(i_rst_n) && $rose(o_fatal) |-> $past(flit_bad || (|overflow)));
   // verilog_format: on
 `endif
 
