@@ -343,7 +343,7 @@ class snz_tb_cxs_driver;
   // Sample at the rising edge
   function void sample();
     bit ack_now;
-    if (!dif.rst_n) begin
+    if (!dif.cxs_rst_n) begin
       reset_clocks++;
       return;
     end
@@ -394,7 +394,7 @@ class snz_tb_cxs_driver;
     last  = vif.last;
 
     // An upstream in reset loses the packet it was sending and its queue
-    if (!dif.rst_n) begin
+    if (!dif.cxs_rst_n) begin
       clear();
       if (cur != null) dropped++;
       cur = null;
@@ -503,7 +503,7 @@ class snz_tb_cxs_driver;
     inject(valid);
 
     // Request, flit and return with good parity while the port is in reset
-    if (!dif.rst_n && drive_in_reset) begin
+    if (!dif.cxs_rst_n && drive_in_reset) begin
       vif.valid        = 1'b1;
       vif.validchk     = 1'b0;
       vif.cntl         = 36'h1;
@@ -651,7 +651,7 @@ class snz_tb_cxs_responder;
     else req_pair_stable = 0;
     req_pair_prev = {vif.activereq, vif.activereqchk};
 
-    if (!dif.rst_n) begin
+    if (!dif.cxs_rst_n) begin
       reset_clocks++;
       if (reset_clocks > 2) begin
         snz_tb_log::check(!vif.valid, {name, ": CXSVALID driven in reset"});
@@ -710,7 +710,7 @@ class snz_tb_cxs_responder;
 
   function void drive();
     grant = 1'b0;
-    if (!dif.rst_n) begin
+    if (!dif.cxs_rst_n) begin
       clear();
     end else begin
       if (!ack) begin
@@ -766,7 +766,7 @@ class snz_tb_cxs_responder;
     vif.deacthintchk = ~hint;
 
     // Error injection
-    if (dif.rst_n && stray_grant && !grant) begin
+    if (dif.cxs_rst_n && stray_grant && !grant) begin
       vif.crdgnt    = 1'b1;
       vif.crdgntchk = 1'b0;
       stray_grant   = 1'b0;
@@ -781,7 +781,7 @@ class snz_tb_cxs_responder;
       flip_deacthintchk = 1'b0;
       flips_done++;
     end
-    if (!dif.rst_n && drive_in_reset) begin
+    if (!dif.cxs_rst_n && drive_in_reset) begin
       vif.crdgnt       = 1'b1;
       vif.crdgntchk    = 1'b0;
       vif.activeack    = 1'b1;
@@ -1044,7 +1044,7 @@ class snz_tb_cxs_monitor;
   endfunction
 
   function void sample();
-    if (!dif.rst_n) begin
+    if (!dif.cxs_rst_n) begin
       cur         = null;
       group_slots = 0;
       reset_clocks++;

@@ -55,6 +55,13 @@ interface snz_tb_die_if (
   logic phy_ready;
   logic irq;
 
+  // Reset of the attached CXS interfaces: the core reset pin, and one more
+  // clock after a core reset of a single clock
+  logic cxs_hold = 1'b0;
+  logic cxs_rst_n;
+
+  assign cxs_rst_n = rst_n && !cxs_hold;
+
   // Register block inputs, read only by the coverage
   logic [3:0]      link_state;
   logic [7:0]      ing_state;

@@ -322,6 +322,7 @@ package snz_tb_pkg;
   `include "snz_tb_fec_tests.svh"
   `include "snz_tb_fec2_tests.svh"
   `include "snz_tb_fec_infra_tests.svh"
+  `include "snz_tb_reset_tests.svh"
   `include "snz_tb_tests.svh"
 
 endpackage

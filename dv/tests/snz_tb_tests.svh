@@ -1787,6 +1787,7 @@ class snz_tb_tests;
         if (!found) snz_tb_fec_tests::run(env, name, found);
         if (!found) snz_tb_fec2_tests::run(env, name, found);
         if (!found) snz_tb_fec_infra_tests::run(env, name, found);
+        if (!found) snz_tb_reset_tests::run(env, name, found);
         if (!found) snz_tb_log::fail({"unknown test ", name});
       end
     endcase
