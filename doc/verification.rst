@@ -485,6 +485,13 @@ no_credit              A raw flit with two packets and then a CXSCRDRTN sent in 
                        STOP on one ingress of each die. ING_CTRL_PARITY 2 and
                        ING_DROPPED 2, no quarantine, CXSDEACTHINT low, nothing at
                        the far egress, traffic exact afterwards
+credit_race            With the transmitter holding no credit, one whole marked      large, small
+                       packet (or one CXSCRDRTN) sent in the clock of a grant and
+                       in the clock before one. Each counted once in
+                       ING_CTRL_PARITY, the flit's start in ING_DROPPED, no marked
+                       packet at the far egress, at most 15 credits outstanding
+                       at the pins and exactly 15 while the transmitter keeps
+                       them, every later legal flit taken, traffic exact after
 cont_exhaust           Continuous-data mode, packets of three CXS flits with every   large, small
                        far pool full, then groups of up to six packets spanning
                        link flits under egress backpressure. No gap inside a group
@@ -1051,6 +1058,29 @@ fec_f4                 11 clocks ingress to lane output and 14     Not run
                        every sample), 14 and 14 for multi-flit
                        groups
 =====================  ==========================================  ==========================================
+
+12.3.9 Core reset tests
+-----------------------
+
+The tests below reset one adapter alone and are listed in
+``dv/tests/reset_tests.txt``, each run with seed 1. Both hold the CXS agents
+of the reset die in reset with the pin.
+
+=====================  ============================================================  ============
+Test                   Stimulus and purpose                                          Builds
+=====================  ============================================================  ============
+short_core_reset       Core resets of 1, 2, 3 and 4 clocks on each die in turn,      large,
+                       once on an idle link and once in mid-traffic, with            small,
+                       assertions on. The far die goes down once, the link is back   large_fec,
+                       within 100,000 clocks, packets started after it are exact,    small_fec
+                       an access hit by the reset completes, and a write in the
+                       first PCLK clock after it completes and is kept
+reset_in_training      A core reset of 5 to 20 clocks of one die while the other     large,
+                       is in PRBS, MAP_XCHG and ALIGN of the first session after     small,
+                       power-up, with train_timeout at its reset value. The link     large_fec,
+                       is active again within twice the undisturbed training time    small_fec
+                       of the same run plus 1,000 clocks, and traffic is exact
+=====================  ============================================================  ============
 
 12.4 Measurements
 =================
