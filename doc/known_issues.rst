@@ -30,8 +30,9 @@ rows cover every unit, including those whose layout meets sign-off.
      - Met. make pnr laid out the present RTL (4,476 cells), and the layout
        meets every sign-off check at both corners.
    * - make pnr, snz_link_mgr
-     - Met. make pnr laid out the present RTL (13,526 cells), and the layout
-       meets every sign-off check at both corners.
+     - Met. make pnr laid out the present RTL (13,547 cells) with the bounded
+       paths between the two clocks, and the layout meets every sign-off
+       check at both corners.
    * - make pnr, snz_link_rx
      - Met. make pnr laid out the present RTL whole (43,652 cells), and the
        layout meets every sign-off check at both corners.
@@ -64,6 +65,15 @@ rows cover every unit, including those whose layout meets sign-off.
        whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - Gate-level simulation, large build
      - The large-build netlist has not been simulated.
+   * - Small build synthesis and gate-level checks
+     - make synth-small, make gate-test and make gate-reset ran on the RTL
+       before the registered core reset, the held CXS handshake outputs, the
+       ingress credit check and the training restart on a HELLO echo, and
+       have not been run again. Their figures (section 11.5 and section
+       12.9) are of that RTL.
+   * - Large FEC build synthesis
+     - make synth-fec ran on the RTL before the same four changes and has not
+       been run again. Its figure (section 11.6.1) is of that RTL.
    * - Formal depth, packer proof
      - The proof is bounded to 6 clocks (make formal). It uses a model of the
        ingress queue views, because the real queues did not finish elaborating
@@ -191,6 +201,16 @@ The known weaknesses are listed below.
    * - Power-up
      - Both resets must be held together for at least three clocks of each
        clock.
+   * - Top-level gates on the CXS handshake outputs
+     - CXSCRDGNT, CXSACTIVEACK, CXSDEACTHINT, CXSVALID, CXSCRDRTN,
+       CXSACTIVEREQ and their check bits pass one gate of the top level after
+       their unit register (interface section 2.2). The unit runs and unit
+       layouts end at the unit pin, so that gate is timed only in the linked
+       run of make synth, before placement.
+   * - Assertions at the first clock of power-up
+     - The units are first reset at the second clock edge of power-up, so the
+       top-level testbench switches every assertion on after that edge. The
+       unit testbenches drive the unit reset directly.
    * - FEC reference code
      - The C code of the FEC reference and its SystemVerilog check in the
        self-test were written from the same reading of the code definition, so
