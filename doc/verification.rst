@@ -499,10 +499,12 @@ core_reset_ports       Core reset of die B in mid-traffic with its CXS agents   
                        driving requests, flits, returns, grants and CXSACTIVEACK.
                        No grant, acknowledge, flit, request or return from die B,
                        an APB write ends with PSLVERR and has no effect. In the
-                       first clock after, a grant on every egress (one
-                       EGR_CTRL_PARITY count, credit not used) and CXSACTIVEREQ on
-                       every ingress (no acknowledge before the link is up), and
-                       a read in the first PCLK cycle gives the reset value
+                       first clock after the core leaves reset, one after the
+                       pin, a grant on every egress (one EGR_CTRL_PARITY count,
+                       credit not used). CXSACTIVEREQ on every ingress from the
+                       first clock after the pin (no acknowledge before the link
+                       is up), and a read in the first PCLK cycle gives the
+                       reset value
 apb_reset_ports        APB reset of die A in mid-traffic with an access held         large, small
                        through it: no PREADY in the reset, flits keep moving on
                        every port, a read in the first PCLK cycle after gives the

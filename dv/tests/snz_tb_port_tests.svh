@@ -1282,7 +1282,7 @@ class snz_tb_port_tests;
 
   // ---------------------------------------------------------------------------
   // Core reset of die B with its CXS agents driving every pin, then an
-  // access on every port in the first clock after
+  // access on every port in the first clock after the core leaves reset
   // ---------------------------------------------------------------------------
   static task core_reset_ports(snz_tb_env env);
     bit [31:0] rdata;
@@ -1320,8 +1320,8 @@ class snz_tb_port_tests;
       end
     end
 
-    // A grant on every egress in the first clock after, which finds STOP
-    for (int p = 0; p < env.cfg.ports; p++) env.rsp[1][p].stray_grant = 1'b1;
+    // The core leaves reset one clock after the pin. A grant on every egress
+    // in the first clock after that, which finds STOP.
     @(posedge env.dif[1].clk);
     env.dif[1].rst_n <= 1'b1;
     @(negedge env.dif[1].clk);
@@ -1329,6 +1329,8 @@ class snz_tb_port_tests;
       env.drv[1][p].drive_in_reset = 1'b0;
       env.rsp[1][p].drive_in_reset = 1'b0;
     end
+    @(posedge env.dif[1].clk);
+    for (int p = 0; p < env.cfg.ports; p++) env.rsp[1][p].stray_grant = 1'b1;
 
     // APB read in the first PCLK cycle after
     env.apb[1].access(1'b0, QUANTUM, '0, rdata, slverr, done);
