@@ -33,9 +33,15 @@ runs. The ingress, packer and unpacker are not laid out in this release,
 because no size of theirs is under 40,000 cells. For these four units the
 `make synth-unit` timing stands in. Both builds meet 600 MHz in synthesis.
 The small-build netlist passes its gate-level test and reset check, and the
-large-build netlist has not been simulated. These runs were made on the RTL
-before its Verible formatting, which changed whitespace and line breaks only
-(section 12.6.1 of the datasheet).
+large-build netlist has not been simulated. The small-build synthesis and
+its gate-level checks were made on the RTL before the registered core reset,
+the ingress credit check that counts only grants the transmitter can use,
+and the training restart on a HELLO echo, and have not been repeated
+(section 10.2 of the datasheet). The link manager layout and the ingress and
+link manager unit runs are of the present RTL, and the other unit layouts
+are of RTL whose synthesized source is unchanged since. Some of the
+older runs were made on the RTL before its Verible formatting, which changed
+whitespace and line breaks only (section 12.6.1 of the datasheet).
 
 FEC mode, a link layer with Reed-Solomon correction and selective replay for
 longer reach, is built into either build by the top parameter `FEC` (section
@@ -183,14 +189,14 @@ build unless named) and `make synth-small`.
 
 | Design | Worst slack at 600 MHz | Cells | Macros |
 |--------|------------------------|-------|--------|
-| `snz_cxs_ingress` (one of four) | +44.3 ps | 183,778 | 0 |
+| `snz_cxs_ingress` (one of four) | +100.1 ps | 185,121 | 0 |
 | `snz_cxs_egress` (one of four) | +143.2 ps, hierarchical and flat alike, +187.1 ps on the listed pop exception | 4,476 | 0 |
 | `snz_packer` | +25.8 ps, +141.9 ps (small), both with `SNZ_STA_KINDS=0` | 208,697 | 0 |
 | `snz_unpacker` | +92.1 ps | 646,178 | 72 |
 | `snz_link_tx` | +41.6 ps | 50,020 | 8 |
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
 | `snz_lane` | +128.0 ps (large), +128.0 ps (small) | 247,833 | 0 |
-| `snz_link_mgr` | +120.5 ps | 13,584 | 0 |
+| `snz_link_mgr` | +122.3 ps | 13,547 | 0 |
 | Whole large build (`make synth`, units linked) | +44.3 ps | 1,962,922 | 80 |
 | Whole small build (`make synth-small`) | +268.1 ps | 886,547 | 28 |
 
@@ -207,7 +213,7 @@ small-build unit figures.
 
 `make pnr` lays out a unit whole where it has up to 40,000 cells, and
 otherwise at a size reduced by its own parameters. The egress (4,476 cells)
-and the link manager (13,526 cells) are laid out whole. The receive and
+and the link manager (13,547 cells) are laid out whole. The receive and
 transmit link layers (43,652 and 50,020 cells) are laid out whole because no
 parameter reduces their flit datapath. The lane unit is laid out with 2 data
 lanes and 1 spare carrying each flit in 32 beats (`DATA_LANES 2
@@ -219,11 +225,11 @@ smallest sizes their parameters allow, their small builds, have 155,149,
 layer and the reduced lane unit have been laid out, each with every net
 routed, no router DRC violation and positive setup and hold slack at both
 corners at 600 MHz (egress +91.8 ps setup at the slow corner and +27.2 ps
-hold at the fast corner, link manager +62.3 ps and +26.4 ps, receive link
+hold at the fast corner, link manager +66.6 ps and +26.0 ps, receive link
 layer +98.9 ps and +22.4 ps, lane unit +92.5 ps and +20.9 ps). The lane
 layout took 110 minutes with 8 threads (5 in detailed routing) and peaked at
 13.6 GB, the receive link layer 69 minutes (4 threads in detailed routing)
-and 16.4 GiB, and the link manager layout 46 minutes and 6.9 GB. The
+and 16.4 GiB, and the link manager layout 58 minutes and 6.0 GB. The
 transmit link layer reached detailed routing, whose memory grew past 23 GB
 at 20 percent of its first pass with 4 threads and again with 2, so it has
 no layout. Section 11.9 of the datasheet gives the plan and every result.
