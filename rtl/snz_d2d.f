@@ -1,4 +1,5 @@
 rtl/common/snz_pkg.sv
+rtl/common/snz_out_of_reset.sv
 rtl/common/snz_crc32_table_pkg.sv
 rtl/common/snz_sync_bit.sv
 rtl/common/snz_ram_1p.sv

@@ -102,20 +102,16 @@ module snz_crc32
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
-  // clocks, and a check that reads k clocks back waits for it, because a core
-  // reset of any length clears what that check compares with.
-  localparam int unsigned LOOK_BACK = 3;
+  // Clocks out of reset, for checks that look back
+  logic [2:0] out_of_reset;
 
-  logic [LOOK_BACK-1:0] out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_of_reset_r <= '0;
-    end else begin
-      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
-    end
-  end
+  snz_out_of_reset #(
+    .DEPTH(3)
+  ) u_out_of_reset (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_out_of_reset (out_of_reset)
+  );
 
   snz_crc32_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##3 o_valid);
@@ -123,7 +119,7 @@ module snz_crc32
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_crc32_no_spurious_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[2] && o_valid |-> $past(i_valid, 3));
+    out_of_reset[2] && o_valid |-> $past(i_valid, 3));
   // verilog_format: on
 
   snz_crc32_known_a :

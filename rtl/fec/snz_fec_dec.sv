@@ -168,20 +168,16 @@ module snz_fec_dec
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
-  // clocks, and a check that reads k clocks back waits for it, because a core
-  // reset of any length clears what that check compares with.
-  localparam int unsigned LOOK_BACK = 2;
+  // Clocks out of reset, for checks that look back
+  logic [1:0] out_of_reset;
 
-  logic [LOOK_BACK-1:0] out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_of_reset_r <= '0;
-    end else begin
-      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
-    end
-  end
+  snz_out_of_reset #(
+    .DEPTH(2)
+  ) u_out_of_reset (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_out_of_reset (out_of_reset)
+  );
 
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_fec_dec_latency_a :
@@ -190,7 +186,7 @@ module snz_fec_dec
 
   snz_fec_dec_no_spurious_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[1] && o_valid |-> $past(i_valid, 2));
+    out_of_reset[1] && o_valid |-> $past(i_valid, 2));
 
   snz_fec_dec_one_outcome_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -143,20 +143,16 @@ module snz_fec_enc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
-  // clocks, and a check that reads k clocks back waits for it, because a core
-  // reset of any length clears what that check compares with.
-  localparam int unsigned LOOK_BACK = 3;
+  // Clocks out of reset, for checks that look back
+  logic [2:0] out_of_reset;
 
-  logic [LOOK_BACK-1:0] out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_of_reset_r <= '0;
-    end else begin
-      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
-    end
-  end
+  snz_out_of_reset #(
+    .DEPTH(3)
+  ) u_out_of_reset (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_out_of_reset (out_of_reset)
+  );
 
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_fec_enc_flit_follows_a :
@@ -169,7 +165,7 @@ module snz_fec_enc
 
   snz_fec_enc_same_flit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[2] && i_flit_valid
+    out_of_reset[2] && i_flit_valid
     |-> i_flit[PARITY_LSB-1:0] == $past(i_cover[PARITY_LSB-1:0], 3)
         && i_flit[CRC_COVER_W-1:PARITY_LSB+PARITY_W]
            == $past(i_cover[CRC_COVER_W-1:PARITY_LSB+PARITY_W], 3));
@@ -180,11 +176,11 @@ module snz_fec_enc
 
   snz_fec_enc_no_spurious_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] && o_flit_valid |-> $past(i_flit_valid));
+    out_of_reset[0] && o_flit_valid |-> $past(i_flit_valid));
 
   snz_fec_enc_pass_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] && o_flit_valid
+    out_of_reset[0] && o_flit_valid
     |-> o_flit[PARITY_LSB-1:0] == $past(i_flit[PARITY_LSB-1:0])
         && o_flit[FLIT_W-1:PARITY_LSB+PARITY_W]
            == $past(i_flit[FLIT_W-1:PARITY_LSB+PARITY_W]));

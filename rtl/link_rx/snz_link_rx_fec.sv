@@ -460,33 +460,29 @@ module snz_link_rx_fec
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
-  // clocks, and a check that reads k clocks back waits for it, because a core
-  // reset of any length clears what that check compares with.
-  localparam int unsigned LOOK_BACK = 5;
+  // Clocks out of reset, for checks that look back
+  logic [4:0] out_of_reset;
 
-  logic [LOOK_BACK-1:0] out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_of_reset_r <= '0;
-    end else begin
-      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
-    end
-  end
+  snz_out_of_reset #(
+    .DEPTH(5)
+  ) u_out_of_reset (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_out_of_reset (out_of_reset)
+  );
 
   // verilog_format: off (Verible splits the calls in long assertions apart)
   snz_link_rx_fec_acc_in_order_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] && o_acc_valid |-> o_local_ack == $past(o_local_ack) + 1'b1);
+    out_of_reset[0] && o_acc_valid |-> o_local_ack == $past(o_local_ack) + 1'b1);
 
   snz_link_rx_fec_ack_steady_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] && !o_acc_valid && $past(i_link_up) |-> $stable(o_local_ack));
+    out_of_reset[0] && !o_acc_valid && $past(i_link_up) |-> $stable(o_local_ack));
 
   snz_link_rx_fec_ack_link_down_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] && !$past(i_link_up) |-> (o_local_ack == ACK_NONE) && !o_acc_valid);
+    out_of_reset[0] && !$past(i_link_up) |-> (o_local_ack == ACK_NONE) && !o_acc_valid);
 
   snz_link_rx_fec_acc_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -500,12 +496,12 @@ module snz_link_rx_fec
 
   snz_link_rx_fec_acc_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[4] && o_acc_valid && !$past(deliver_held_r)
+    out_of_reset[4] && o_acc_valid && !$past(deliver_held_r)
       |-> $past(i_flit_valid && i_link_up, 5));
 
   snz_link_rx_fec_far_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3] && o_far_valid |-> $past(i_flit_valid && i_link_up, 4));
+    out_of_reset[3] && o_far_valid |-> $past(i_flit_valid && i_link_up, 4));
 
   snz_link_rx_fec_one_outcome_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -517,7 +513,7 @@ module snz_link_rx_fec
 
   snz_link_rx_fec_crc_lockstep_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] |-> crc_valid == $past(pipe2_valid_r));
+    out_of_reset[0] |-> crc_valid == $past(pipe2_valid_r));
 
   snz_link_rx_fec_run_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

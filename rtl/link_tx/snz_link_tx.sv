@@ -578,20 +578,16 @@ module snz_link_tx
     end
   end
 
-  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
-  // clocks, and a check that reads k clocks back waits for it, because a core
-  // reset of any length clears what that check compares with.
-  localparam int unsigned LOOK_BACK = 4;
+  // Clocks out of reset, for checks that look back
+  logic [3:0] out_of_reset;
 
-  logic [LOOK_BACK-1:0] out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_of_reset_r <= '0;
-    end else begin
-      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
-    end
-  end
+  snz_out_of_reset #(
+    .DEPTH (4)
+  ) u_out_of_reset (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_out_of_reset (out_of_reset)
+  );
 
   // Window
   snz_link_tx_window_a :
@@ -614,19 +610,19 @@ module snz_link_tx
 
   snz_link_tx_first_seq_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    out_of_reset_r[3] && o_flit_valid && out_new && !out_seen_r && $past(i_link_up, 4)
+    out_of_reset[3] && o_flit_valid && out_new && !out_seen_r && $past(i_link_up, 4)
       |-> out_hdr.seq == SEQ_FIRST);
 
   // Flit timing
   snz_link_tx_flit_per_tick_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3]
+    out_of_reset[3]
       |-> o_flit_valid == ($past(send, 4) && !$past(i_retrain, 3) && !$past(i_retrain, 2)
                            && !$past(i_retrain, 1)));
 
   snz_link_tx_flit_from_tick_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3] && o_flit_valid |-> $past(i_tick && i_link_up && !i_retrain, 4));
+    out_of_reset[3] && o_flit_valid |-> $past(i_tick && i_link_up && !i_retrain, 4));
 
   snz_link_tx_crc_lockstep_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -638,7 +634,7 @@ module snz_link_tx
 
   snz_link_tx_header_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3] && o_flit_valid
+    out_of_reset[3] && o_flit_valid
     |-> out_hdr.ack == $past(i_local_ack, 4)
         && out_hdr.nak == $past(i_local_nak && !o_local_nak_sent, 4)
         && out_hdr.freed == $past(i_local_freed, 4)
@@ -661,7 +657,7 @@ module snz_link_tx
   // NAK sent
   snz_link_tx_nak_sent_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[0] && o_local_nak_sent |-> $past(send && i_local_nak));
+    out_of_reset[0] && o_local_nak_sent |-> $past(send && i_local_nak));
 
   snz_link_tx_nak_sent_due_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -656,20 +656,16 @@ module snz_link_tx_fec
     end
   end
 
-  // Clocks out of reset. Bit k - 1 is set once i_rst_n has been high for k
-  // clocks, and a check that reads k clocks back waits for it, because a core
-  // reset of any length clears what that check compares with.
-  localparam int unsigned LOOK_BACK = 4;
+  // Clocks out of reset, for checks that look back
+  logic [3:0] out_of_reset;
 
-  logic [LOOK_BACK-1:0] out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_of_reset_r <= '0;
-    end else begin
-      out_of_reset_r <= LOOK_BACK'({out_of_reset_r, 1'b1});
-    end
-  end
+  snz_out_of_reset #(
+    .DEPTH (4)
+  ) u_out_of_reset (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_out_of_reset (out_of_reset)
+  );
 
   // Window and queue
   snz_link_tx_fec_window_a :
@@ -703,7 +699,7 @@ module snz_link_tx_fec
 
   snz_link_tx_fec_first_seq_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    out_of_reset_r[3] && o_flit_valid && out_new && !out_seen_r && $past(i_link_up, 4)
+    out_of_reset[3] && o_flit_valid && out_new && !out_seen_r && $past(i_link_up, 4)
       |-> out_seq == SEQ_FIRST);
 
   // Retry buffer: one access per clock, and a replay row read only for a sent,
@@ -772,15 +768,15 @@ module snz_link_tx_fec
   // Output flits
   snz_link_tx_fec_flit_per_tick_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3] |-> o_flit_valid == $past(send, 4));
+    out_of_reset[3] |-> o_flit_valid == $past(send, 4));
 
   snz_link_tx_fec_cover_lead_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[2] |-> o_flit_valid == $past(o_cover_valid, 3));
+    out_of_reset[2] |-> o_flit_valid == $past(o_cover_valid, 3));
 
   snz_link_tx_fec_cover_same_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[2] && o_flit_valid |-> o_flit[CRC_COVER_W-1:0] == $past(o_cover, 3));
+    out_of_reset[2] && o_flit_valid |-> o_flit[CRC_COVER_W-1:0] == $past(o_cover, 3));
 
   snz_link_tx_fec_crc_lockstep_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -788,7 +784,7 @@ module snz_link_tx_fec
 
   snz_link_tx_fec_header_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3] && o_flit_valid
+    out_of_reset[3] && o_flit_valid
     |-> {out_ext.ack_msb, out_hdr.ack} == $past(i_local_ack, 4)
         && out_hdr.freed == $past(i_local_freed, 4)
         && out_hdr.nak == 1'b0 && out_hdr.reserved == '0
@@ -797,7 +793,7 @@ module snz_link_tx_fec
 
   snz_link_tx_fec_extension_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_of_reset_r[3] && o_flit_valid
+    out_of_reset[3] && o_flit_valid
     |-> out_ext.nak_valid == $past(i_nak_valid, 4)
         && out_ext.nak == ($past(i_nak_valid, 4) ? $past(i_nak, 4) : '0)
         && out_ext.reserved == '0

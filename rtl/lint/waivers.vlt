@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snz_d2d_top.sv" -match "*'cfg'*"
 // The small build has two streams, so the packer reads no pool or freed count of streams 2 and 3
 lint_off -rule UNUSEDSIGNAL -file "*rtl/packer/snz_packer.sv" -match "*'i_far_pool'[43:22]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/packer/snz_packer.sv" -match "*'i_far_freed'[43:22]*"
+
+// A module's reset history is as deep as its longest look-back, and its checks read only the depths they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "*'out_of_reset'*"

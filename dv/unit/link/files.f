@@ -1,5 +1,6 @@
 -LDFLAGS -lz
 rtl/common/snz_pkg.sv
+rtl/common/snz_out_of_reset.sv
 rtl/common/snz_crc32_table_pkg.sv
 rtl/common/snz_ram_1p.sv
 rtl/common/snz_crc32.sv

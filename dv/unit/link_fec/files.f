@@ -1,6 +1,7 @@
 -LDFLAGS -lz
 +incdir+dv/unit/link_fec
 rtl/common/snz_pkg.sv
+rtl/common/snz_out_of_reset.sv
 rtl/common/snz_crc32_table_pkg.sv
 rtl/common/snz_ram_1p.sv
 rtl/common/snz_ram_2p.sv

@@ -1,6 +1,7 @@
 -LDFLAGS -lz
 +incdir+dv/unit/link_fec
 rtl/common/snz_pkg.sv
+rtl/common/snz_out_of_reset.sv
 rtl/fec/snz_fec_pkg.sv
 rtl/fec/snz_fec_enc.sv
 rtl/fec/snz_fec_dec.sv
