@@ -207,6 +207,14 @@ The known weaknesses are listed below.
        their unit register (interface section 2.2). The unit runs and unit
        layouts end at the unit pin, so that gate is timed only in the linked
        run of make synth, before placement.
+   * - One unexplained data check after a short core reset
+     - One scratch run outside the test lists, of 16 core resets of 1 to 4
+       clocks in the large build on RTL without the held CXS handshake
+       outputs, flagged one packet of stream A to B 2 ten clocks after the
+       link came back from a 2-clock reset of die A (a group end missing
+       inside the packet, and an END error expected but not seen). It was not
+       investigated. short_core_reset passed with seeds 1 to 3 in the large
+       and small builds on the present RTL.
    * - Assertions at the first clock of power-up
      - The units are first reset at the second clock edge of power-up, so the
        top-level testbench switches every assertion on after that edge. The
