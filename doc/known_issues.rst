@@ -213,8 +213,8 @@ The known weaknesses are listed below.
        outputs, flagged one packet of stream A to B 2 ten clocks after the
        link came back from a 2-clock reset of die A (a group end missing
        inside the packet, and an END error expected but not seen). It was not
-       investigated. short_core_reset passed with seeds 1 to 3 in the large
-       and small builds on the present RTL.
+       investigated. short_core_reset passed with seeds 1 to 6 in the large
+       build and 1 to 3 in the small build on the present RTL.
    * - Assertions at the first clock of power-up
      - The units are first reset at the second clock edge of power-up, so the
        top-level testbench switches every assertion on after that edge. The
