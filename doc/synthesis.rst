@@ -580,24 +580,25 @@ top level is timed with the chip boundary budgets of section 11.3.1, so the
 unit boundaries are internal paths, and the nets between units have no
 buffering beyond what each unit's own synthesis gave its ports.
 
-The run of the present RTL gave the figures below. Its units were
-synthesized on a machine shared with test builds, the egress and packer
-netlists a second time after their last RTL change. The packer netlist was
-made from RTL that differed from the present deficit file in comments only,
-so the hash of the sources in ``summary.txt`` differs from that of the tree.
+The run of the present RTL gave the figures below. It was made on the tree
+before the reset history of the assertions was folded into the
+assertion-side module ``snz_out_of_reset``. The synthesized source, read with
+``SYNTHESIS`` defined, is the same, but the hash of the sources in ``summary.txt`` differs
+from that of the tree. Its units were synthesized six at a time
+(``SYN_JOBS=6``) on a machine shared with test builds.
 
 =======================  ==========================================================================
 Figure                   Value
 =======================  ==========================================================================
-Worst setup slack        +44.3 ps
+Worst setup slack        +100.1 ps
 Total negative slack     0.0 ps, no failing endpoint
-Cells                    1,962,922 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
-Flip-flops               230,628
-Area                     388,616.5 um2, of which the macros 134,383.2 um2
-Five worst paths         +44.3 ps in each of the four ingress ports, and +45.7 ps in port 0, all
+Cells                    1,968,394 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
+Flip-flops               230,645
+Area                     388,888.3 um2
+Five worst paths         +100.1 ps in each of the four ingress ports, and +105.5 ps in port 0, all
                          from the registered CXSCNTL (``in_cntl_r``) through the decode into the
-                         view registers of the slot queue (``o_slots``)
-Timing run               419 s and 11.5 GB for loading, linking and timing the netlist
+                         slot registers of the slot queue (``o_slots``)
+Timing run               255 s and 11.5 GB for loading, linking and timing the netlist
 =======================  ==========================================================================
 
 The five worst paths are those of the ingress unit run (section 11.5), four
@@ -606,25 +607,27 @@ times over. No path between units is among them.
 The unit runs that made the netlists took the wall times and peak memory
 below, measured by ``/usr/bin/time``. They ran side by side, so the unpacker
 sets the wall time of the synthesis, and flattening the unit netlists took
-about 4 minutes more before the timing run.
+a few minutes more before the timing run.
 
 =====================  ==========  ===========
 Unit                   Wall time   Peak memory
 =====================  ==========  ===========
-``snz_unpacker``       1:05:18     2.5 GB
-``snz_cxs_ingress``    25:08       1.6 GB
-``snz_packer``         18:58       1.2 GB
-``snz_lane``           23:38       1.1 GB
-``snz_link_tx``        4:37        0.5 GB
-``snz_link_rx``        4:03        0.4 GB
-``snz_cxs_egress``     2:32        0.3 GB
-``snz_link_mgr``       1:16        0.3 GB
+``snz_unpacker``       49:10       2.5 GB
+``snz_lane``           24:05       1.1 GB
+``snz_packer``         20:32       1.2 GB
+``snz_cxs_ingress``    19:03       1.6 GB
+``snz_link_tx``        7:48        0.5 GB
+``snz_link_rx``        7:27        0.4 GB
+``snz_link_mgr``       1:48        0.3 GB
+``snz_cxs_egress``     0:38        0.3 GB
 =====================  ==========  ===========
 
 The figure leaves out three things. Each unit is mapped with its own ports
 as the boundary, so no logic is optimized across units. The top-level nets
-between units get no buffer tree, which placement would add. Paths from the
-resets are not timed, as in every run before placement.
+between units get no buffer tree, which placement would add. Paths through
+the reset register ``rst_n_r`` and from ``i_presetn`` are not timed, as in
+every run before placement, while the path from ``i_rst_n`` into
+``rst_n_r`` is.
 
 The linked timing run fails when an instance of the top level names a port
 that its unit netlist lacks, or connects a net of another width to it
@@ -677,8 +680,11 @@ boundary, puts no buffer tree on the nets between units, leaves the reset
 paths and the worst path of each kind untimed, and does not time the fast
 corner.
 
-The run of the present RTL met 600 MHz, with the figures below. Its units
-were synthesized six at a time (``SYN_JOBS=6``) on the 8-core machine, beside
+The run met 600 MHz, with the figures below. It was made on the RTL before
+the registered core reset, the held CXS handshake outputs, the ingress credit
+check that counts only usable grants and the training restart on a HELLO
+echo, and has not been repeated (section 10.2). Its units were synthesized
+six at a time (``SYN_JOBS=6``) on the 8-core machine, beside
 a CI run, and the wall times below are only a rough guide. The source hash of
 ``summary.txt`` is that of the unit runs of section 11.5.
 

@@ -146,7 +146,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
-| Clock of the whole build, before placement, slow corner | 600 MHz | +44.3 ps, units linked (section 11.6) | +268.1 ps | `make synth`, `make synth-small` |
+| Clock of the whole build, before placement, slow corner | 600 MHz | +100.1 ps, units linked (section 11.6) | +268.1 ps, on the RTL before the registered core reset (section 10.2) | `make synth`, `make synth-small` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not routed, its router over 24 GB (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,308 checks | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
@@ -177,7 +177,7 @@ F2 and F3 is measured in the same run, and it carried 81.25 % in every run.
 | F4 Lane input to CXS egress, idle link | at most 15 clocks | 14 | not specified | `make top-large_fec` (top test `fec_f4`) |
 | Top-level runs of the FEC builds in CI: made, passed, failed | every run passes | 35, 35, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 32, 32, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `.ci/run` (`make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix`) |
 | Clock of every FEC unit, before placement, slow corner | 600 MHz | met by the encoder (+150.7 ps), the decoder (+128.0 ps), the link layers (+60.2 ps, +95.7 ps) and the packer with 13 slots (+9.3 ps) | met by the decoder, the link layers (+52.8 ps, +126.3 ps) and the packer (+150.7 ps) | `make synth-unit UNIT=<module> UNIT_PARAMS=...` (section 11.5) |
-| Clock of the whole large FEC build, before placement, slow corner | 600 MHz | +44.3 ps, units linked, 2,029,458 cells and 138 macros (section 11.6.1) | | `make synth-fec` |
+| Clock of the whole large FEC build, before placement, slow corner | 600 MHz | +44.3 ps, units linked, 2,029,458 cells and 138 macros (section 11.6.1), on the RTL before the registered core reset (section 10.2) | | `make synth-fec` |
 | Layout of the FEC encoder and decoder, whole: every net routed, no DRC violation, no negative setup or hold slack at both corners | passes | encoder passed (+21.9 ps setup at the slow corner, +26.4 ps hold at the fast corner), decoder passed (+72.2 ps, +21.2 ps) | | `make pnr` |
 | Layout of the FEC link layers | passes | not yet run (section 10.3) | | `make pnr` |
 
@@ -197,16 +197,16 @@ build unless named) and `make synth-small`.
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
 | `snz_lane` | +128.0 ps (large), +128.0 ps (small) | 247,833 | 0 |
 | `snz_link_mgr` | +122.3 ps | 13,547 | 0 |
-| Whole large build (`make synth`, units linked) | +44.3 ps | 1,962,922 | 80 |
-| Whole small build (`make synth-small`) | +268.1 ps | 886,547 | 28 |
+| Whole large build (`make synth`, units linked) | +100.1 ps | 1,968,394 | 80 |
+| Whole small build (`make synth-small`, RTL before the registered core reset) | +268.1 ps | 886,547 | 28 |
 
 `make synth` synthesizes each distinct unit of the large build once, eight
 at a time, links the unit netlists under the top level and times the whole
 build at the slow corner. The run of the present RTL met 600 MHz with
-+44.3 ps and no failing endpoint, 1,962,922 cells, 230,628 flip-flops,
-80 macros and 388,617 um2. Its five worst paths are the ingress decode of the
-unit run, one in each port. The longest unit, the unpacker, took 65 minutes
-and 2.5 GB, and the timing of the linked netlist 7 minutes and 11.5 GB. No
++100.1 ps and no failing endpoint, 1,968,394 cells, 230,645 flip-flops,
+80 macros and 388,888 um2. Its five worst paths are the ingress decode of the
+unit run, one in each port. The longest unit, the unpacker, took 49 minutes
+and 2.5 GB, and the timing of the linked netlist 4 minutes and 11.5 GB. No
 logic is optimized across units, and the nets between units have no buffer
 tree before placement. Section 11 of the datasheet gives every run and the
 small-build unit figures.
