@@ -12,17 +12,17 @@ state that the datapath follows.
 
 The link manager contains the submodules below.
 
-=======================  ============================================
-Module                   Function
-=======================  ============================================
-``snz_link_fsm``         Link state machine and message content
-``snz_link_sideband``    Message framing and CRC-8
-``snz_link_apb``         APB4 slave and clock-domain bridge
-``snz_link_regs``        Registers in the ``i_clk`` domain
-``snz_link_fec_regs``    Registers of FEC mode, inside ``snz_link_regs``
-``snz_link_lane_health`` Lane correction scores of FEC mode
-``snz_link_pkg``         Message layout and register map
-=======================  ============================================
+========================  ============================================
+Module                    Function
+========================  ============================================
+``snz_link_fsm``          Link state machine and message content
+``snz_link_sideband``     Message framing and CRC-8
+``snz_link_apb``          APB4 slave and clock-domain bridge
+``snz_link_regs``         Registers in the ``i_clk`` domain
+``snz_link_fec_regs``     Registers of FEC mode, inside ``snz_link_regs``
+``snz_link_lane_health``  Lane correction scores of FEC mode
+``snz_link_pkg``          Message layout and register map
+========================  ============================================
 
 The parameter ``FEC`` (default 0) of ``snz_link_mgr``, ``snz_link_fsm`` and
 ``snz_link_regs`` builds FEC mode (section 5.9). The two FEC modules exist
