@@ -1050,7 +1050,7 @@ fec_registers          Passed in large_fec and in large            Passed in sma
 fec_f1                 81.25% and 81.25% of raw lane bandwidth,    81.25% and 81.25%, no idle flit, loop 125
                        no idle flit, acknowledgment loop seen      clocks
                        from the lanes 119 clocks
-fec_f2                 99.54% and 99.54% of the error-free         99.75% and 99.75%, with 329 and 327 bit
+fec_f2                 99.54% and 99.54% of the error-free         99.67% and 99.75%, with 329 and 327 bit
                        0.8125, with 639 bit errors each way        errors
 fec_f3                 98.37% and 98.03% of the error-free         98.81% and 97.39%, 1.000 and 1.040 (18 and
                        0.8125, 1.000 and 0.977 data flits          25 bad)
@@ -1695,6 +1695,13 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - Other load on the machine
    * - Present
      - 8
+     - 1,937 s
+     - 256 s
+     - 2,193 s
+     - None
+   * - Before the core reset tests, the credit race test and the registered
+       core reset
+     - 8
      - 1,117 s
      - 146 s
      - 1,263 s
@@ -1771,19 +1778,20 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 4,179 s
      - One synthesis run on the other six cores
 
-The present run passed with 330 passed and 0 failed, 12 of 12 proofs, 44
-mutants killed, 1 equivalent and 2 waived, and coverage of 1,732 of 1,761
-lines (98.4 %), 957 of 970 branches (98.7 %) and 148 of 148 bins. The run
-before it had the same results with 329 runs, and its CPU affinity held six
-of the machine's eight cores, so ``.ci/run`` chose ``JOBS=6``. The two-core run was made on the tree with every FEC test of
+The present run passed with 340 passed and 0 failed, 12 of 12 proofs, 44
+mutants killed, 1 equivalent and 2 waived, and coverage of 1,738 of 1,765
+lines (98.5 %), 959 of 972 branches (98.7 %) and 148 of 148 bins. The run
+before it passed with 330 runs and the same proofs and mutants in 1,263 s.
+The ten runs added since then take 248 s together in uninstrumented builds,
+4 % of the 5,993 s of all top-level runs, while the present run took 930 s
+more than the one before it on eight cores, which was not
+explained. No two-core run has been made of the present tree or of the tree
+before it. The last two-core run was made on the tree with every FEC test of
 ``make test`` but before the FEC window proofs, the FEC cover points, the
 counter maxima and state timer checks of the link manager testbench and
 ``cov_fec_timer_max``. It stopped after the mutants, because M45 survived its
 test then, so its coverage report, about a minute, did not run. Its 327 runs
-passed and 10 of 10 proofs. The additions since then took, in the six-core
-run, 39 s and 25 s for the two new proofs and 181 s and 86 s for the two
-runs of ``cov_fec_timer_max``, so the present tree is expected to take under
-80 minutes on two cores, which has not been measured. The run before FEC mode was wired into the top
+passed and 10 of 10 proofs. The run before FEC mode was wired into the top
 level passed with 244 passed, 8 of 8 proofs, 28 mutants killed, 1
 equivalent and 2 waived, and coverage of 1,434 of 1,465 lines and 699 of 712
 branches. The run before the FEC units had 242 passed and coverage of 1,388

@@ -141,8 +141,8 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Figure | Required | Large | Small | Measured by |
 |--------|----------|-------|-------|-------------|
 | Goodput, every port saturated with 64-byte packets | at least 87 % of raw lane bandwidth | 87.50 % | 87.50 % | `make test` (top test `target1`) |
-| Payload-slot bytes carrying packet bytes, lengths 4 to 512 bytes | at least 95 % | 97.70 %, 97.78 % | 97.56 %, 97.66 % | `make test` (top test `target1`) |
-| Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.71 %, 96.64 % | `make test` (top test `target2`) |
+| Payload-slot bytes carrying packet bytes, lengths 4 to 512 bytes | at least 95 % | 97.78 %, 97.74 % | 97.61 %, 97.58 % | `make test` (top test `target1`) |
+| Goodput at a flit error rate of 1e-3, as a share of the error-free figure | at least 80 % | 87.88 %, 84.46 % | 97.70 %, 96.62 % | `make test` (top test `target2`) |
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
@@ -154,7 +154,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
-| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,263 s; two cores: 4,075 s up to the mutants, on the tree before the FEC window proofs and cover points (section 12.6.2) | | `.ci/run` |
+| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 2,193 s; two cores: not measured on the present tree, 4,075 s up to the mutants on the tree before the FEC window proofs and cover points (section 12.6.2) | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
 The two directions of the link are measured separately, and the figures
@@ -170,12 +170,12 @@ F2 and F3 is measured in the same run, and it carried 81.25 % in every run.
 | Figure | Required | Large FEC | Small FEC | Measured by |
 |--------|----------|-----------|-----------|-------------|
 | F1 Goodput, every port saturated with 64-byte packets, no errors | at least 80.5 % of raw lane bandwidth | 81.25 %, 81.25 % | 81.25 %, 81.25 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f1`) |
-| F2 Goodput with random bit errors at 1e-5 per bit on every lane, as a share of the error-free figure, nothing lost | at least 95 % | 99.54 %, 99.54 % | 99.75 %, 99.75 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f2`) |
+| F2 Goodput with random bit errors at 1e-5 per bit on every lane, as a share of the error-free figure, nothing lost | at least 95 % | 99.54 %, 99.54 % | 99.67 %, 99.75 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f2`) |
 | F3 Goodput at a flit error rate of 1e-3, as a share of the error-free figure, nothing lost | at least 80 % | 98.37 %, 98.03 % | 98.81 %, 97.39 % | `make top-large_fec`, `make top-small_fec` (top test `fec_f3`) |
 | F3 Data flits replayed per bad data flit | at most 1.5 | 1.000, 0.977 | 1.000, 1.040 | `make top-large_fec`, `make top-small_fec` (top test `fec_f3`) |
 | F4 CXS ingress to lane output, idle link | at most 12 clocks | 11 | not specified | `make top-large_fec` (top test `fec_f4`) |
 | F4 Lane input to CXS egress, idle link | at most 15 clocks | 14 | not specified | `make top-large_fec` (top test `fec_f4`) |
-| Top-level runs of the FEC builds in CI: made, passed, failed | every run passes | 35, 35, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 32, 32, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `.ci/run` (`make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix`) |
+| Top-level runs of the FEC builds in CI: made, passed, failed | every run passes | 37, 37, 0 (`large_fec`) and 1, 1, 0 (`large_mix`) | 34, 34, 0 (`small_fec`) and 1, 1, 0 (`small_mix`) | `.ci/run` (`make top-large_fec`, `make top-small_fec`, `make top-large_mix`, `make top-small_mix`) |
 | Clock of every FEC unit, before placement, slow corner | 600 MHz | met by the encoder (+150.7 ps), the decoder (+128.0 ps), the link layers (+60.2 ps, +95.7 ps) and the packer with 13 slots (+9.3 ps) | met by the decoder, the link layers (+52.8 ps, +126.3 ps) and the packer (+150.7 ps) | `make synth-unit UNIT=<module> UNIT_PARAMS=...` (section 11.5) |
 | Clock of the whole large FEC build, before placement, slow corner | 600 MHz | +44.3 ps, units linked, 2,029,458 cells and 138 macros (section 11.6.1), on the RTL before the registered core reset (section 10.2) | | `make synth-fec` |
 | Layout of the FEC encoder and decoder, whole: every net routed, no DRC violation, no negative setup or hold slack at both corners | passes | encoder passed (+21.9 ps setup at the slow corner, +26.4 ps hold at the fast corner), decoder passed (+72.2 ps, +21.2 ps) | | `make pnr` |
@@ -261,8 +261,10 @@ them. The top-level testbench is compiled with generated functions split at
 1,000 statements and its start-up code unoptimized, which took the large
 build's compile from 2,573 s to 610 s of CPU time. Mutants start from the
 product's own builds and compile only what their change touches. In a fresh
-clone with an empty home folder, the run of this tree took 1,263 s on eight
-cores (1,117 s for lint, elaboration, tests and proofs), passing. A run restricted to two cores with `taskset`, on the tree before
+clone with an empty home folder, the run of this tree took 2,193 s on eight
+cores (1,937 s for lint, elaboration, tests and proofs), passing, against
+1,263 s for the tree before the core reset and credit race tests. A run
+restricted to two cores with `taskset`, on the tree before
 the FEC window proofs, the FEC cover points and two link manager checks,
 took 3,296 s for lint, elaboration, tests and proofs and 4,075 s up to the
 end of the mutants, where it stopped on a mutant that the link manager
