@@ -237,7 +237,8 @@ egress flit.
 
 The ingress grants at most one credit per clock with CXSCRDGNT. It grants
 while its port is in RUN, the link is active, and its slot queue has room for
-every outstanding credit plus the new one, and it never holds more than
+every outstanding credit plus the new one, and one slot more while a credit is
+outstanding or a packet is open (section 7.1), and it never holds more than
 CXS_MAX_CREDIT = 15 outstanding credits. No grant is made in STOP, ACTIVATE or
 DEACTIVATE. A credit returned with CXSCRDRTN or consumed by a flit is never
 granted twice.
