@@ -74,6 +74,10 @@ rows cover every unit, including those whose layout meets sign-off.
    * - Large FEC build synthesis
      - make synth-fec ran on the RTL before the same four changes and has not
        been run again. Its figure (section 11.6.1) is of that RTL.
+   * - CI run time
+     - Missed. .ci/run took 2,193 s on eight cores, above the half hour it
+       aims at, and 6,358 s on two cores, inside the limit of 120 minutes
+       but not well inside it (section 12.6.2).
    * - Formal depth, packer proof
      - The proof is bounded to 6 clocks (make formal). It uses a model of the
        ingress queue views, because the real queues did not finish elaborating

@@ -1699,6 +1699,12 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 256 s
      - 2,193 s
      - None
+   * - Present
+     - 2
+     - 5,196 s
+     - 1,162 s
+     - 6,358 s
+     - None
    * - Before the core reset tests, the credit race test and the registered
        core reset
      - 8
@@ -1785,8 +1791,9 @@ before it passed with 330 runs and the same proofs and mutants in 1,263 s.
 The ten runs added since then take 248 s together in uninstrumented builds,
 4 % of the 5,993 s of all top-level runs, while the present run took 930 s
 more than the one before it on eight cores, which was not
-explained. No two-core run has been made of the present tree or of the tree
-before it. The last two-core run was made on the tree with every FEC test of
+explained. The two-core run of the present tree passed with the same
+results in 6,358 s, inside the limit of 120 minutes but not well inside it
+(section 10.2). The two-core run before it was made on the tree with every FEC test of
 ``make test`` but before the FEC window proofs, the FEC cover points, the
 counter maxima and state timer checks of the link manager testbench and
 ``cov_fec_timer_max``. It stopped after the mutants, because M45 survived its

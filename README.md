@@ -154,7 +154,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
-| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 2,193 s; two cores: not measured on the present tree, 4,075 s up to the mutants on the tree before the FEC window proofs and cover points (section 12.6.2) | | `.ci/run` |
+| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 2,193 s; two cores: 6,358 s, inside the limit but not well inside it (section 10.2) | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
 The two directions of the link are measured separately, and the figures
@@ -264,8 +264,6 @@ product's own builds and compile only what their change touches. In a fresh
 clone with an empty home folder, the run of this tree took 2,193 s on eight
 cores (1,937 s for lint, elaboration, tests and proofs), passing, against
 1,263 s for the tree before the core reset and credit race tests. A run
-restricted to two cores with `taskset`, on the tree before
-the FEC window proofs, the FEC cover points and two link manager checks,
-took 3,296 s for lint, elaboration, tests and proofs and 4,075 s up to the
-end of the mutants, where it stopped on a mutant that the link manager
-testbench did not yet catch (section 12.6 of the datasheet).
+of this tree restricted to two cores with `taskset` passed in 6,358 s
+(5,196 s for lint, elaboration, tests and proofs), inside CI's limit of
+120 minutes but not well inside it (section 12.6 of the datasheet).
