@@ -355,9 +355,12 @@ module snz_cxs_ingress_decode
       end
     end
 
+    // A quarantine entry leaves the stream in an unknown place. A port reset
+    // is a reset of the attached transmitter too, so no packet is open after
+    // it and the decoder is in step, as after i_rst_n.
     if (i_quarantine_enter || i_port_reset) begin
       open_nxt         = 1'b0;
-      lost_nxt         = 1'b1;
+      lost_nxt         = !i_port_reset;
       keep_nxt         = 1'b0;
       poison_nxt       = 1'b0;
       last_pending_nxt = 1'b0;

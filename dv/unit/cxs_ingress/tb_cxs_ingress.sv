@@ -791,11 +791,23 @@ module tb_cxs_ingress;
     check(!quarantined && state == CXS_STOP, "quarantine open: cleared to STOP");
     activate("quarantine open: activation after the clear");
     idle(4);
-    // The tail of the cut packet is dropped, the next start is queued
+    // The clear resets the transmitter too, so no packet is open after it. A
+    // flit that ends a packet in slot 0 and starts one in slot 1 is then a
+    // placement violation (END with no packet open), dropped whole.
+    drops = dropped_total;
+    ctrl  = placement_events;
     send_flit(fb, cntl_word(1, 1, 0, 0, 3, 0, 1, 6), 3'd2, 1'b1);
     idle(3);
-    check(int'(q_count) == 1, "quarantine open: only the new packet queued");
-    check_slot(0, exp(1, 1, 2, 0, 1, 2, fb, 1), "quarantine open resume");
+    check(placement_events == ctrl + 1, "quarantine open: tail after the clear is a violation");
+    check(dropped_total == drops + 1, $sformatf("quarantine open: one dropped start (%0d)",
+                                               dropped_total - drops));
+    check(int'(q_count) == 0, "quarantine open: nothing of the violation queued");
+    // The next legal packet is queued whole
+    send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 2, 0), 3'd2, 1'b1);
+    idle(3);
+    check(placement_events == ctrl + 1, "quarantine open: legal packet after the clear is no violation");
+    check(int'(q_count) == 1, "quarantine open: the legal packet queued");
+    check_slot(0, exp(1, 1, 2, 0, 1, 2, fa, 0), "quarantine open resume");
     take(1);
   endtask
 
@@ -1048,6 +1060,8 @@ module tb_cxs_ingress;
     logic [DATA_W-1:0] fa = pattern(81);
     logic [DATA_W-1:0] fb = pattern(82);
     exp_slot_t         closing;
+    int unsigned       placements;
+    int unsigned       drops;
     activate("clear: activation");
     idle(4);
     send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 3, 0), 3'd3, 1'b0);
@@ -1070,10 +1084,20 @@ module tb_cxs_ingress;
     wait_state(CXS_RUN, 50, "clear: activation after the clear");
     take(S + 2);
     idle(4);
+    // No packet is open after the clear, so a flit that ends one in slot 0
+    // violates placement and is dropped whole
+    placements = placement_events;
+    drops      = dropped_total;
     send_flit(fb, cntl_word(1, 1, 0, 0, 3, 0, 1, 6), 3'd2, 1'b1);
     idle(3);
-    check(int'(q_count) == 1, "clear: tail dropped, new packet queued");
-    check_slot(0, exp(1, 1, 2, 0, 1, 2, fb, 1), "clear resume");
+    check(placement_events == placements + 1, "clear: tail after the clear is a violation");
+    check(dropped_total == drops + 1, "clear: its start counted as dropped");
+    check(int'(q_count) == 0, "clear: nothing of the violation queued");
+    send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 2, 0), 3'd2, 1'b1);
+    idle(3);
+    check(placement_events == placements + 1, "clear: legal packet after the clear is no violation");
+    check(int'(q_count) == 1, "clear: the legal packet queued");
+    check_slot(0, exp(1, 1, 2, 0, 1, 2, fa, 0), "clear resume");
     take(1);
   endtask
 
