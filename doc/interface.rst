@@ -394,7 +394,9 @@ which it is asserted the port takes no flit, return or grant, and in the
 next clock it is in STOP with no credit and no quarantine. The CXS interface
 attached to the port must be reset with it. A core reset acts on every port
 in the same way, in each clock in which the core is in reset (section 2.2).
-An error counted just before a clear is still reported.
+After either, no ingress packet is open, so the placement rules of section
+2.4.3 apply to the first flit from its first slot. An error counted just
+before a clear is still reported.
 
 2.5 PHY interface
 =================

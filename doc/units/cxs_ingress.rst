@@ -124,11 +124,15 @@ open at the start of the flit, one slot is pushed that ends it with
 is open but the queued group is, the group is sealed (section 7.1.4). The rest of
 the flit is dropped, and its packet starts are counted as dropped packets.
 
-After a violation the decoder has lost track of the stream. It then infers
-the open packet from each flit itself, because a first START beyond slot 0,
-or an END with no START, can only follow an open packet. Slots of a packet
-whose start was not queued are dropped without an event, and the decoder is
-back in step at the first flit with a START or an END that passes the checks.
+After a violation, an ignored flit or a quarantine entry the decoder has
+lost track of the stream. It then infers the open packet from each flit
+itself, because a first START beyond slot 0, or an END with no START, can
+only follow an open packet. Slots of a packet whose start was not queued are
+dropped without an event, and the decoder is back in step at the first flit
+with a START or an END that passes the checks. Reset and a quarantine clear
+leave the decoder in step with no packet open, because the transmitter is
+reset with the port, so the checks above apply to the first flit after
+either.
 
 7.1.4 Slot queue
 ================
@@ -277,8 +281,9 @@ credit in the next clock is never held up. Otherwise the slot is pushed as
 soon as the queue has a free entry, and no credit is granted before it is
 pushed. When no packet is open but the
 queued group is, the group is sealed on its last queued slot.
-``i_quarantine_clear`` resets the port in the clock it is asserted, and slots
-are queued again only from the next packet start. The clear keeps the slot
+``i_quarantine_clear`` resets the port in the clock it is asserted. The
+decoder is then in step with no packet open, as after reset, and slots are
+queued again from the next packet start. The clear keeps the slot
 queue, which still drains to the packer, and applies ``i_q_take`` in its own
 clock. Only a link down empties the queue.
 
