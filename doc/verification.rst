@@ -481,6 +481,13 @@ placement              Raw flits on an idle port: first START at slot 1, START b
                        inside an open packet of three CXS flits: the packet
                        arrives as its first flit and one end-error slot with
                        CXSLAST. ing_placement raised each time, traffic exact after
+clear_placement        One packet of at most 16 bytes per CXS flit. A quarantine     large, small
+                       by CXSVALIDCHK or by CXSCRDRTNCHK, or a stop with no error,
+                       then quarantine_clear, and a raw first flit: a first START
+                       at slot 1 with CXSLAST, or an END alone. Dropped with
+                       ING_PLACEMENT 1 and its start in ING_DROPPED,
+                       ing_placement raised, the next 30 packets exact at the far
+                       egress
 no_credit              A raw flit with two packets and then a CXSCRDRTN sent in      large, small
                        STOP on one ingress of each die. ING_CTRL_PARITY 2 and
                        ING_DROPPED 2, no quarantine, CXSDEACTHINT low, nothing at

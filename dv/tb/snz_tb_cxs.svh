@@ -102,9 +102,11 @@ class snz_tb_cxs_driver;
   longint               skews [2];
 
   // Raw CXS flits sent ahead of the packets, marked for the monitor. A raw
-  // flit sent inside a packet abandons that packet.
+  // flit sent inside a packet abandons that packet, and it carries CXSLAST
+  // while raw_last is set.
   bit [511:0]           raw_data [$];
   bit [35:0]            raw_cntl [$];
+  bit                   raw_last;
   longint               raw_sent;
 
   // A raw flit or one CXSCRDRTN sent in STOP, where no credit is held
@@ -427,7 +429,7 @@ class snz_tb_cxs_driver;
           if (credits > 0 && raw_data.size() != 0) begin
             data  = raw_data.pop_front();
             cntl  = raw_cntl.pop_front();
-            last  = 1'b0;
+            last  = raw_last;
             valid = 1'b1;
             raw   = 1'b1;
             credits--;

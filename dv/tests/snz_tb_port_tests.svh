@@ -1639,6 +1639,160 @@ class snz_tb_port_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Placement after a quarantine clear
+  // ---------------------------------------------------------------------------
+  // A clear is a port reset, so no packet is open after it, as after a core
+  // reset. The first flit after the clear breaks placement: a first START
+  // beyond slot 0, or an END with no packet open. It is dropped and counted,
+  // and every packet after it reaches the far egress whole. The traffic is
+  // one packet of at most 16 bytes per CXS flit, each a group of its own.
+  // Cases: quarantine by CXSVALIDCHK and a START at slot 1 with CXSLAST,
+  // quarantine by CXSCRDRTNCHK and an END alone without CXSLAST, and a clear
+  // of a port that the upstream has taken to STOP with no error.
+  static task clear_placement(snz_tb_env env);
+    snz_tb_cfg cfg;
+    cfg = env.cfg;
+    env.bring_up();
+    env.traffic(4, 16, 1, 0, 0);
+    env.add_packets(64'd1_000_000_000);
+    env.clocks(1000);
+    for (int c = 0; c < 3; c++) begin
+      int unsigned      d;
+      int unsigned      p;
+      snz_tb_cxs_driver drv;
+      longint           ing_base [5];
+      longint           egr_base [2];
+      longint           ing_delta [5];
+      longint           egr_delta [2];
+      longint           start_cycle;
+      longint           sent0;
+      longint           far0;
+      longint           sent_pkts;
+      bit [35:0]        cntl;
+      bit [511:0]       data;
+      int unsigned      ing_state;
+      int unsigned      egr_state;
+      bit               ing_q;
+      bit               egr_q;
+      bit               quarantine;
+      int unsigned      starts;
+      string            label;
+
+      d          = c == 1 ? 1 : 0;
+      p          = c == 0 ? 0 : 1 % cfg.ports;
+      drv        = env.drv[d][p];
+      quarantine = c < 2;
+      label      = $sformatf("clear_placement die %s ingress %0d, %s", die_name[d], p,
+                             c == 0 ? string'("CXSVALIDCHK, START at slot 1 with CXSLAST")
+                             : c == 1 ? string'("CXSCRDRTNCHK, END alone")
+                             : string'("clear with no error, START at slot 1 with CXSLAST"));
+      snz_tb_log::info(label);
+
+      // Port in RUN and idle, the upstream holding the credits granted
+      drv.pkt_limit = drv.generated + 2;
+      start_cycle   = snz_tb_cycle;
+      while (!(env.ing_vif[d][p].activeack && drv.generated >= drv.pkt_limit) && snz_tb_cycle - start_cycle < 20000) begin
+        env.clocks(1);
+      end
+      quiet_stream(env, d, p, 200000, label);
+      quiet_stream(env, 1 - d, p, 200000, label);
+      env.clocks(200);
+      read_counts(env, d, p, ing_base, egr_base);
+
+      if (quarantine) begin
+        snz_tb_log::check(env.ing_vif[d][p].activeack === 1'b1 && drv.credits != 0,
+                          $sformatf("%s: not in RUN with credits before the error", label));
+        env.imon[d][p].parity_action = 1'b1;
+        if (c == 0) drv.flip_validchk = 1'b1;
+        else drv.flip_crdrtnchk = 1'b1;
+        start_cycle = snz_tb_cycle;
+        while (!env.ing_vif[d][p].deacthint && snz_tb_cycle - start_cycle < 64) env.clocks(1);
+        snz_tb_log::check(env.ing_vif[d][p].deacthint === 1'b1,
+                          $sformatf("%s: no CXSDEACTHINT within 64 clocks of the error", label));
+        wait_ingress_stop(env, d, p, 2000, label);
+        env.clocks(50);
+        port_status(env, d, p, ing_state, egr_state, ing_q, egr_q);
+        snz_tb_log::check(ing_state == 0 && ing_q && !egr_q,
+                          $sformatf("%s: PORT_STATUS ingress state %0d quarantined %0d, egress quarantined %0d", label,
+                                    ing_state, ing_q, egr_q));
+        expect_irq(env, d, 8 + p, label);
+      end else begin
+        drv.hold_stop = 1'b1;
+        wait_ingress_stop(env, d, p, 2000, label);
+        env.clocks(50);
+      end
+
+      // The violating flit waits in the upstream, ahead of any packet
+      cntl = '0;
+      for (int i = 0; i < 16; i++) data[32*i+:32] = env.rng.next();
+      if (c == 1) begin
+        cntl[cfg.end_pos(0)] = 1'b1;
+        cntl   = cntl_field(env, cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w, 3);
+        starts = 0;
+      end else begin
+        cntl[cfg.start_pos(0)] = 1'b1;
+        cntl = cntl_field(env, cntl, cfg.start_ptr_pos(0), cfg.start_ptr_w, 1);
+        cntl[cfg.end_pos(0)] = 1'b1;
+        cntl   = cntl_field(env, cntl, cfg.end_ptr_pos(0), cfg.end_ptr_w, 0);
+        starts = 1;
+      end
+      drv.raw_data.push_back(data);
+      drv.raw_cntl.push_back(cntl);
+      drv.raw_last = c != 1;
+      sent0        = drv.raw_sent;
+
+      // Egress of the port to STOP, the clear, and the port back to RUN
+      env.write_reg(d, PORT_CTRL, 32'h1 << p);
+      wait_egress_state(env, d, p, 1'b0, 5000, label);
+      env.write_reg(d, PORT_CTRL, (32'h1 << p) | (32'h10 << p));
+      start_cycle = snz_tb_cycle;
+      while (env.ing_vif[d][p].deacthint && snz_tb_cycle - start_cycle < 200) env.clocks(1);
+      port_status(env, d, p, ing_state, egr_state, ing_q, egr_q);
+      snz_tb_log::check(!ing_q && !egr_q && !env.ing_vif[d][p].deacthint,
+                        $sformatf("%s: quarantined %0d and %0d, CXSDEACTHINT %0d after the clear", label, ing_q,
+                                  egr_q, env.ing_vif[d][p].deacthint));
+      env.write_reg(d, PORT_CTRL, 32'h0);
+      wait_egress_state(env, d, p, 1'b1, 5000, {label, " after the clear"});
+      env.imon[d][p].parity_action = 1'b0;
+      expect_no_irq(env, d, 16 + p, {label, " before the flit"});
+
+      // The upstream activates again and sends the violating flit first,
+      // then 30 legal packets
+      drv.hold_stop = 1'b0;
+      far0          = env.emon[1-d][p].packets;
+      sent_pkts     = drv.generated;
+      drv.pkt_limit = drv.generated + 30;
+      start_cycle   = snz_tb_cycle;
+      while (drv.raw_sent == sent0 && snz_tb_cycle - start_cycle < 5000) env.clocks(1);
+      snz_tb_log::check(drv.raw_sent == sent0 + 1,
+                        $sformatf("%s: the violating flit was not sent after the clear", label));
+      drv.raw_last = 1'b0;
+      while (drv.generated < drv.pkt_limit && snz_tb_cycle - start_cycle < 20000) env.clocks(16);
+      snz_tb_log::check(drv.generated == drv.pkt_limit,
+                        $sformatf("%s: the upstream took %0d of 30 packets after the clear", label,
+                                  30 - (drv.pkt_limit - drv.generated)));
+      quiet_stream(env, d, p, 200000, label);
+      env.clocks(200);
+      $display("MEASURE %s: %0d packet(s) sent after the violating flit, %0d reached the far egress",
+               label, drv.generated - sent_pkts, env.emon[1-d][p].packets - far0);
+      snz_tb_log::check(env.emon[1-d][p].packets - far0 == drv.generated - sent_pkts,
+                        $sformatf("%s: %0d packet(s) at the far egress after the clear, %0d sent", label,
+                                  env.emon[1-d][p].packets - far0, drv.generated - sent_pkts));
+      ing_delta = '{starts, 0, longint'(quarantine), 1, 0};
+      egr_delta = '{0, 0};
+      expect_counts(env, d, p, ing_base, egr_base, ing_delta, egr_delta, label);
+      expect_irq(env, d, 16 + p, label);
+      port_status(env, d, p, ing_state, egr_state, ing_q, egr_q);
+      snz_tb_log::check(!ing_q, $sformatf("%s: quarantined after the violating flit", label));
+      env.model.last_progress = snz_tb_cycle;
+    end
+    env.clocks(2000);
+    env.stop_traffic();
+    env.drain(400000);
+    env.final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   static task run(snz_tb_env env, string name, output bit found);
@@ -1653,6 +1807,7 @@ class snz_tb_port_tests;
       "deact_inflight":   deact_inflight(env);
       "egr_deact":        egr_deact(env);
       "placement":        placement(env);
+      "clear_placement":  clear_placement(env);
       "no_credit":        no_credit(env);
       "credit_race":      credit_race(env);
       "cont_exhaust":     cont_exhaust(env);
