@@ -751,6 +751,26 @@ module tb_cxs_ingress;
   endtask
 
   // CXSVALID parity error with a packet open: the packet closes with error
+  // The clear resets the transmitter too, so no packet is open after it. A
+  // flit that ends a packet in slot 0 and starts one in slot 1 is then a
+  // placement violation (END with no packet open), dropped whole, and the
+  // next legal packet is queued whole. The queue is empty before.
+  task automatic check_clear_in_step(logic [DATA_W-1:0] fa, logic [DATA_W-1:0] fb, string what);
+    int unsigned placements = placement_events;
+    int unsigned drops = dropped_total;
+    send_flit(fb, cntl_word(1, 1, 0, 0, 3, 0, 1, 6), 3'd2, 1'b1);
+    idle(3);
+    check(placement_events == placements + 1, {what, ": tail after the clear is a violation"});
+    check(dropped_total == drops + 1, $sformatf("%s: one dropped start (%0d)", what, dropped_total - drops));
+    check(int'(q_count) == 0, {what, ": nothing of the violation queued"});
+    send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 2, 0), 3'd2, 1'b1);
+    idle(3);
+    check(placement_events == placements + 1, {what, ": legal packet after the clear is no violation"});
+    check(int'(q_count) == 1, {what, ": the legal packet queued"});
+    check_slot(0, exp(1, 1, 2, 0, 1, 2, fa, 0), {what, " resume"});
+    take(1);
+  endtask
+
   task automatic test_quarantine_open_packet();
     logic [DATA_W-1:0] fa = pattern(41);
     logic [DATA_W-1:0] fb = pattern(42);
@@ -791,24 +811,7 @@ module tb_cxs_ingress;
     check(!quarantined && state == CXS_STOP, "quarantine open: cleared to STOP");
     activate("quarantine open: activation after the clear");
     idle(4);
-    // The clear resets the transmitter too, so no packet is open after it. A
-    // flit that ends a packet in slot 0 and starts one in slot 1 is then a
-    // placement violation (END with no packet open), dropped whole.
-    drops = dropped_total;
-    ctrl  = placement_events;
-    send_flit(fb, cntl_word(1, 1, 0, 0, 3, 0, 1, 6), 3'd2, 1'b1);
-    idle(3);
-    check(placement_events == ctrl + 1, "quarantine open: tail after the clear is a violation");
-    check(dropped_total == drops + 1, $sformatf("quarantine open: one dropped start (%0d)",
-                                               dropped_total - drops));
-    check(int'(q_count) == 0, "quarantine open: nothing of the violation queued");
-    // The next legal packet is queued whole
-    send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 2, 0), 3'd2, 1'b1);
-    idle(3);
-    check(placement_events == ctrl + 1, "quarantine open: legal packet after the clear is no violation");
-    check(int'(q_count) == 1, "quarantine open: the legal packet queued");
-    check_slot(0, exp(1, 1, 2, 0, 1, 2, fa, 0), "quarantine open resume");
-    take(1);
+    check_clear_in_step(fa, fb, "quarantine open");
   endtask
 
   // CXSCRDRTN parity error with a group open: the last slot is sealed
@@ -1060,8 +1063,6 @@ module tb_cxs_ingress;
     logic [DATA_W-1:0] fa = pattern(81);
     logic [DATA_W-1:0] fb = pattern(82);
     exp_slot_t         closing;
-    int unsigned       placements;
-    int unsigned       drops;
     activate("clear: activation");
     idle(4);
     send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 3, 0), 3'd3, 1'b0);
@@ -1084,21 +1085,7 @@ module tb_cxs_ingress;
     wait_state(CXS_RUN, 50, "clear: activation after the clear");
     take(S + 2);
     idle(4);
-    // No packet is open after the clear, so a flit that ends one in slot 0
-    // violates placement and is dropped whole
-    placements = placement_events;
-    drops      = dropped_total;
-    send_flit(fb, cntl_word(1, 1, 0, 0, 3, 0, 1, 6), 3'd2, 1'b1);
-    idle(3);
-    check(placement_events == placements + 1, "clear: tail after the clear is a violation");
-    check(dropped_total == drops + 1, "clear: its start counted as dropped");
-    check(int'(q_count) == 0, "clear: nothing of the violation queued");
-    send_flit(fa, cntl_word(1, 0, 0, 0, 1, 0, 2, 0), 3'd2, 1'b1);
-    idle(3);
-    check(placement_events == placements + 1, "clear: legal packet after the clear is no violation");
-    check(int'(q_count) == 1, "clear: the legal packet queued");
-    check_slot(0, exp(1, 1, 2, 0, 1, 2, fa, 0), "clear resume");
-    take(1);
+    check_clear_in_step(fa, fb, "clear");
   endtask
 
   // A 14-slot take that ends inside a spilled group, driven in the clock of a
