@@ -50,7 +50,7 @@ rows cover every unit, including those whose layout meets sign-off.
        11.5) stands in.
    * - make pnr, snz_cxs_ingress
      - The unit is not laid out in this release. Its smallest size that the
-       parameters allow, the small build, has 155,149 cells, above the 40,000
+       parameters allow, the small build, has 149,920 cells, above the 40,000
        cells that a layout here can route, and no machine here can route it
        whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - make pnr, snz_packer

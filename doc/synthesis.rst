@@ -318,7 +318,8 @@ The results below are from synthesis at the slow corner (``WC``, 0.63 V,
 with the constraints of section 11.3. Slack after placement and routing can be
 lower. The run time is the wall time of synthesis and timing together on an
 8-core machine that was shared with other jobs at a load average near 100, so
-run times are not comparable between rows.
+run times are not comparable between rows. The two ingress rows were run one
+after the other beside the small-build synthesis, at a load average near 3.
 
 The table lists the runs of the present RTL of each unit. The encoder, the
 decoder, the FEC link layers and the packer rows with ``SLOT_LIMIT 13`` are
@@ -344,8 +345,8 @@ Module               Build  Target                                      Worst   
                                                                         slack     negative                       (um2)             (s)
                                                                         (ps)      (ps)
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
-``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``       100.1         0.0   185,121   20,122   22942.3       0    932
-``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``       106.0         0.0   155,149   15,421   19055.5       0   2352
+``snz_cxs_ingress``  Large  ``make synth-unit UNIT=snz_cxs_ingress``        91.9         0.0   178,530   20,122   22421.3       0    475
+``snz_cxs_ingress``  Small  ``make synth-unit UNIT=snz_cxs_ingress``       107.4         0.0   149,920   15,425   18602.0       0    466
                             ``UNIT_PARAMS="CXS_DATA_W 256
                             CXS_CNTL_W 14 QUEUE_SLOTS 80"``
 ``snz_cxs_egress``   Large  ``make synth-unit UNIT=snz_cxs_egress``        143.2         0.0     4,476    1,200     780.0       0     88
@@ -411,13 +412,14 @@ register changes gave 241.4 ps with 877,334 cells. The 28 macros are
 ``fakeram7_64x256``: the retry buffer and the two stream buffers of the
 unpacker.
 
-The ingress meets the clock. Its worst path runs from the registered CXSCNTL
-through the decode to the queue's slot registers (100.1 ps), and every output
-leaves from a register (110.8 ps against the 250 ps unit budget). The queue
-of 112 slots in flip-flops and its 28-slot view make up most of its 185,121
-cells, and the large build has four of them. The small-build row is of the
-RTL before the credit check counted only the grants that the transmitter can
-use, which added 1,343 cells to the large build.
+The ingress meets the clock in both builds. In the large build its worst
+path runs from the registered CXSCNTL through the decode to the queue's slot
+registers (91.9 ps), and every output leaves from a register (101.1 ps
+against the 250 ps unit budget). In the small build the worst path is the
+registered queue count output (``o_q_count``, 107.4 ps against the same
+budget), and register to register it has 278.2 ps. The queue of 112 slots in
+flip-flops and its 28-slot view make up most of its 178,530 cells, and the
+large build has four of them.
 
 The unpacker meets the clock in the large build with 92.1 ps, from the
 accepted flit input to the window valid registers of a stream buffer.
@@ -976,7 +978,7 @@ Unit                   Size         Parameters                      Cells       
                                                                                  FIFO and PRBS checker, and the shift-repair
                                                                                  maps, the deskew control and both beat
                                                                                  gearboxes remain
-``snz_cxs_ingress``    Not planned  Smallest: ``CXS_DATA_W 256      155,149      The queue of at least 80 slots and its 28-slot
+``snz_cxs_ingress``    Not planned  Smallest: ``CXS_DATA_W 256      149,920      The queue of at least 80 slots and its 28-slot
                                     CXS_CNTL_W 14 QUEUE_SLOTS 80``               view hold about 15,000 flip-flops at any size
 ``snz_packer``         Not planned  Smallest: ``NUM_PORTS 2         114,332      The crossbar and the run selection are sized
                                     QUEUE_SLOTS 80``                             by the 14 payload slots and the 28-slot queue

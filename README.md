@@ -189,7 +189,7 @@ build unless named) and `make synth-small`.
 
 | Design | Worst slack at 600 MHz | Cells | Macros |
 |--------|------------------------|-------|--------|
-| `snz_cxs_ingress` (one of four) | +100.1 ps | 185,121 | 0 |
+| `snz_cxs_ingress` (one of four) | +91.9 ps | 178,530 | 0 |
 | `snz_cxs_egress` (one of four) | +143.2 ps, hierarchical and flat alike, +187.1 ps on the listed pop exception | 4,476 | 0 |
 | `snz_packer` | +25.8 ps, +141.9 ps (small), both with `SNZ_STA_KINDS=0` | 208,697 | 0 |
 | `snz_unpacker` | +92.1 ps | 646,178 | 72 |
@@ -220,7 +220,7 @@ lanes and 1 spare carrying each flit in 32 beats (`DATA_LANES 2
 SPARE_LANES 1 BEATS 32`, 33,764 cells), which keeps every lane's aligner,
 deskew FIFO and PRBS checker, the repair maps, the deskew control and both
 gearboxes. The ingress, packer and unpacker have no layout, because the
-smallest sizes their parameters allow, their small builds, have 155,149,
+smallest sizes their parameters allow, their small builds, have 149,920,
 114,332 and 272,052 cells. The egress, the link manager, the receive link
 layer and the reduced lane unit have been laid out, each with every net
 routed, no router DRC violation and positive setup and hold slack at both
