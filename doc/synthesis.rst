@@ -399,18 +399,17 @@ Module               Build  Target                                      Worst   
                             ``UNIT_PARAMS="NUM_PORTS 2
                             QUEUE_SLOTS 80 SLOT_LIMIT 13"
                             SNZ_STA_KINDS=0``
-``snz_d2d_top``      Small  ``make synth-small``                           268.1         0.0   886,547  103,692  158339.8      28   4305
+``snz_d2d_top``      Small  ``make synth-small``                           282.3         0.0   883,031  103,701  158654.6      28   2462
 ===================  =====  ==========================================  ========  ==========  ========  =======  ========  ======  =====
 
 The full small build meets 600 MHz with the chip boundary budgets, and its
-unit boundaries are timed as internal paths. Its worst path (268.1 ps) runs
-from the credit count of the activation block of ingress port 0 to the view
-registers of its queue, and its worst input and output paths have 366.6 ps
-and 1066.6 ps. The run took 4,305 s and peaked at 4.7 GB, with nothing else
-heavy on the machine. The run before the last packer, egress, lane and
-register changes gave 241.4 ps with 877,334 cells. The 28 macros are
-``fakeram7_64x256``: the retry buffer and the two stream buffers of the
-unpacker.
+unit boundaries are timed as internal paths. Its worst path (282.3 ps) runs
+from the registered flit valid of ingress port 1 (``in_valid_r``) to the slot
+registers of its queue, and its worst input and output paths have 346.6 ps and
+1033.4 ps. The run took 2,462 s, and Yosys peaked at 3.3 GB. It ran beside the
+two ingress unit runs in its first 16 minutes and beside a two-core CI run in
+its last 11 minutes. The 28 macros are ``fakeram7_64x256``: the retry buffer
+and the two stream buffers of the unpacker.
 
 The ingress meets the clock in both builds. In the large build its worst
 path runs from the registered CXSCNTL through the decode to the queue's slot

@@ -2818,30 +2818,33 @@ reported but not checked.
 --------------
 
 The runs below were made on the netlist of ``make synth-small`` of the present
-RTL (section 11.5), one after the other, on an eight-core machine whose other
-two cores carried a CI run. Each run time is the wall time of the step, and
-``make gate-test`` and ``make gate-reset`` each write the netlist again first.
+RTL (section 11.5), one after the other, on the six cores of an eight-core
+machine whose other two cores carried a CI run. Each run time is the wall
+time of the step, and ``make gate-test`` and ``make gate-reset`` each write
+the netlist again first, which is the rest of their run time.
 
 =====================  ==================================  ==================  ==========  ===========================================
 Target                 Build and check                     Tool                Run time    Result
 =====================  ==================================  ==================  ==========  ===========================================
-``make gate-netlist``  Small build, 886,547 cells and 28   OpenROAD            117 s       Written, and the module files link to the
-                       macros                                                              same netlist as the database
-``make gate-test``     Small build, ``gate_smoke``,        Verilator 5.052     2,971 s     Passed: 76,308 checks, none failed. Link
-                       seed 1                                                  build,      up after 823 clocks, 3 packets delivered
-                                                                               31 s run    on each of the 4 streams, end at clock
-                                                                                           1,727
-``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   349 s       Passed: 8,704 output checks, none unknown,
-                       512 clocks                                                          and no unknown bit on the unchecked outputs
+``make gate-netlist``  Small build, 883,031 cells and 28   OpenROAD            part of     Written, and the module files link to the
+                       macros                                                  each step   same netlist as the database
+                                                                               below
+``make gate-test``     Small build, ``gate_smoke``,        Verilator 5.052     1,828 s:    Passed: 76,364 checks, none failed. Link
+                       seed 1                                                  1,720 s     up after 823 clocks, 3 packets delivered
+                                                                               build,      on each of the 4 streams, end at clock
+                                                                               37 s run    1,727
+``make gate-reset``    Small build, reset from X,          Icarus Verilog 13   411 s:      Passed: 8,704 output checks, none unknown,
+                       512 clocks                                              335 s run   and no unknown bit on the unchecked outputs
 =====================  ==================================  ==================  ==========  ===========================================
 
 The netlist test gave the same log as the RTL run of ``gate_smoke`` with
-seed 1 in the small build, with the same stimulus line, the same flit counts
-and the same 76,308 checks. It built all 12 blocks and the testbench in
-2,971 s at two jobs. The two ingress queue blocks (151,089 and 150,508 cells)
-took 540 s and 590 s, and the two unpacker stream blocks 514 s and 477 s. No
-process of the build took more than 2.8 GB. The simulation ran at about 57
-clocks per second. The reset check peaked at 8.7 GB.
+seed 1 in the small build, made by the two-core ``.ci/run`` of the same
+tree, with the same stimulus line, the same flit
+counts and the same 76,364 checks. It built all 11 blocks and the testbench
+in 1,720 s at three jobs. The two ingress queue blocks (151,316 and 152,343
+cells) took 286 s and 287 s, and the two unpacker stream blocks 293 s and
+321 s. The simulation ran at about 46 clocks per second. The memory of these
+runs was not measured.
 
 The earlier netlist test, of an older small build with the platform's
 flip-flop models, failed at clock 816 with CXSACTIVEREQ falling in ACTIVATE

@@ -32,13 +32,10 @@ because its detailed router needed more than the machine's 24 GB in two
 runs. The ingress, packer and unpacker are not laid out in this release,
 because no size of theirs is under 40,000 cells. For these four units the
 `make synth-unit` timing stands in. Both builds meet 600 MHz in synthesis.
-The small-build netlist passes its gate-level test and reset check, and the
-large-build netlist has not been simulated. The small-build synthesis and
-its gate-level checks were made on the RTL before the registered core reset,
-the ingress credit check that counts only grants the transmitter can use,
-and the training restart on a HELLO echo, and have not been repeated
-(section 10.2 of the datasheet). The link manager layout and the ingress and
-link manager unit runs are of the present RTL, and the other unit layouts
+The netlist of the small-build synthesis of the present RTL passes its
+gate-level test and reset check, and the large-build netlist has not been
+simulated. The link manager layout, the ingress and link manager unit runs
+and the small-build synthesis are of the present RTL, and the other unit layouts
 are of RTL whose synthesized source is unchanged since. Some of the
 older runs were made on the RTL before its Verible formatting, which changed
 whitespace and line breaks only (section 12.6.1 of the datasheet).
@@ -146,10 +143,10 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
-| Clock of the whole build, before placement, slow corner | 600 MHz | +100.1 ps, units linked (section 11.6) | +268.1 ps, on the RTL before the registered core reset (section 10.2) | `make synth`, `make synth-small` |
+| Clock of the whole build, before placement, slow corner | 600 MHz | +100.1 ps, units linked (section 11.6) | +282.3 ps (section 11.5) | `make synth`, `make synth-small` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not routed, its router over 24 GB (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
-| Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,308 checks | `make gate-test` |
-| Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown | `make gate-reset` |
+| Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,364 checks, on the netlist of `make synth-small` of the present RTL | `make gate-test` |
+| Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown, on the netlist of `make synth-small` of the present RTL | `make gate-reset` |
 | RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 98.4 %, 98.7 %, 148 of 148, all builds merged, FEC builds included | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
@@ -198,7 +195,7 @@ build unless named) and `make synth-small`.
 | `snz_lane` | +128.0 ps (large), +128.0 ps (small) | 247,833 | 0 |
 | `snz_link_mgr` | +122.3 ps | 13,547 | 0 |
 | Whole large build (`make synth`, units linked) | +100.1 ps | 1,968,394 | 80 |
-| Whole small build (`make synth-small`, RTL before the registered core reset) | +268.1 ps | 886,547 | 28 |
+| Whole small build (`make synth-small`) | +282.3 ps | 883,031 | 28 |
 
 `make synth` synthesizes each distinct unit of the large build once, eight
 at a time, links the unit netlists under the top level and times the whole
@@ -240,14 +237,14 @@ them whole, so their `make synth-unit` timing stands in for layout and is
 listed among the sign-off misses.
 
 The gate-level checks use the netlist of `make synth-small` of the present
-RTL (886,547 cells and 28 macros), which `make gate-netlist` checks against
-the netlist of the flow's database in 117 s. `make gate-test` runs the
-top-level test `gate_smoke` with seed 1 on both adapters as netlists in
-Verilator 5.052: the link comes up and every stream of both dies carries
-three checked packets, with the scoreboard and the flit CRC check on. It
-passed with 76,308 checks, after a build of 2,971 s and a run of 31 s.
-`make gate-reset` starts the netlist from X in Icarus Verilog 13 and passed
-its 8,704 output checks in 349 s. The large-build netlist has not been
+RTL (883,031 cells and 28 macros), which `make gate-netlist` checks against
+the netlist of the flow's database. `make gate-test` runs the top-level test
+`gate_smoke` with seed 1 on both adapters as netlists in Verilator 5.052:
+the link comes up and every stream of both dies carries three checked
+packets, with the scoreboard and the flit CRC check on. It passed with
+76,364 checks, the same log as the RTL run, after a build of 1,720 s and a
+run of 37 s. `make gate-reset` starts the netlist from X in Icarus Verilog
+13 and passed its 8,704 output checks in a run of 335 s. The large-build netlist has not been
 simulated (section 12.9 of the datasheet).
 
 `make mutants` applies the 47 deliberate one-line faults of
