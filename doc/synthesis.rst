@@ -581,25 +581,23 @@ top level is timed with the chip boundary budgets of section 11.3.1, so the
 unit boundaries are internal paths, and the nets between units have no
 buffering beyond what each unit's own synthesis gave its ports.
 
-The run of the present RTL gave the figures below. It was made on the tree
-before the reset history of the assertions was folded into the
-assertion-side module ``snz_out_of_reset``. The synthesized source, read with
-``SYNTHESIS`` defined, is the same, but the hash of the sources in ``summary.txt`` differs
-from that of the tree. Its units were synthesized six at a time
-(``SYN_JOBS=6``) on a machine shared with test builds.
+The run of the present RTL gave the figures below. Its units were
+synthesized six at a time (``SYN_JOBS=6``) on six cores of the 8-core
+machine, whose other two cores carried a CI run, and the whole target took
+2,112 s.
 
 =======================  ==========================================================================
 Figure                   Value
 =======================  ==========================================================================
-Worst setup slack        +100.1 ps
+Worst setup slack        +91.9 ps
 Total negative slack     0.0 ps, no failing endpoint
-Cells                    1,968,394 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
+Cells                    1,942,030 and 80 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``)
 Flip-flops               230,645
-Area                     388,888.3 um2
-Five worst paths         +100.1 ps in each of the four ingress ports, and +105.5 ps in port 0, all
+Area                     386,804.4 um2
+Five worst paths         +91.9 ps in each of the four ingress ports, and +95.1 ps in port 0, all
                          from the registered CXSCNTL (``in_cntl_r``) through the decode into the
                          slot registers of the slot queue (``o_slots``)
-Timing run               255 s and 11.5 GB for loading, linking and timing the netlist
+Timing run               223 s and 11.4 GB for loading, linking and timing the netlist
 =======================  ==========================================================================
 
 The five worst paths are those of the ingress unit run (section 11.5), four
@@ -613,14 +611,14 @@ a few minutes more before the timing run.
 =====================  ==========  ===========
 Unit                   Wall time   Peak memory
 =====================  ==========  ===========
-``snz_unpacker``       49:10       2.5 GB
-``snz_lane``           24:05       1.1 GB
-``snz_packer``         20:32       1.2 GB
-``snz_cxs_ingress``    19:03       1.6 GB
-``snz_link_tx``        7:48        0.5 GB
-``snz_link_rx``        7:27        0.4 GB
-``snz_link_mgr``       1:48        0.3 GB
-``snz_cxs_egress``     0:38        0.3 GB
+``snz_unpacker``       29:27       2.5 GB
+``snz_packer``         20:24       1.2 GB
+``snz_lane``           17:10       1.1 GB
+``snz_cxs_ingress``    13:51       1.6 GB
+``snz_link_tx``        4:29        0.5 GB
+``snz_link_rx``        4:04        0.4 GB
+``snz_link_mgr``       1:30        0.3 GB
+``snz_cxs_egress``     0:29        0.3 GB
 =====================  ==========  ===========
 
 The figure leaves out three things. Each unit is mapped with its own ports

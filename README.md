@@ -35,7 +35,7 @@ because no size of theirs is under 40,000 cells. For these four units the
 The netlist of the small-build synthesis of the present RTL passes its
 gate-level test and reset check, and the large-build netlist has not been
 simulated. The link manager layout, the ingress and link manager unit runs
-and the small-build synthesis are of the present RTL, and the other unit layouts
+and both whole-build syntheses are of the present RTL, and the other unit layouts
 are of RTL whose synthesized source is unchanged since. Some of the
 older runs were made on the RTL before its Verible formatting, which changed
 whitespace and line breaks only (section 12.6.1 of the datasheet).
@@ -143,7 +143,7 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | CXS ingress to lane output, idle link | at most 10 clocks | 10 | not specified | `make test` (top test `target3`) |
 | Lane input to CXS egress, idle link | at most 12 clocks | 11 | not specified | `make test` (top test `target3`) |
 | Clock of every unit, before placement, slow corner | 600 MHz | met by all eight units | met by all eight units | `make synth-unit UNIT=<module>` (table below) |
-| Clock of the whole build, before placement, slow corner | 600 MHz | +100.1 ps, units linked (section 11.6) | +282.3 ps (section 11.5) | `make synth`, `make synth-small` |
+| Clock of the whole build, before placement, slow corner | 600 MHz | +91.9 ps, units linked (section 11.6) | +282.3 ps (section 11.5) | `make synth`, `make synth-small` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not routed, its router over 24 GB (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,364 checks, on the netlist of `make synth-small` of the present RTL | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown, on the netlist of `make synth-small` of the present RTL | `make gate-reset` |
@@ -194,16 +194,16 @@ build unless named) and `make synth-small`.
 | `snz_link_rx` | +147.9 ps | 43,400 | 0 |
 | `snz_lane` | +128.0 ps (large), +128.0 ps (small) | 247,833 | 0 |
 | `snz_link_mgr` | +122.3 ps | 13,547 | 0 |
-| Whole large build (`make synth`, units linked) | +100.1 ps | 1,968,394 | 80 |
+| Whole large build (`make synth`, units linked) | +91.9 ps | 1,942,030 | 80 |
 | Whole small build (`make synth-small`) | +282.3 ps | 883,031 | 28 |
 
 `make synth` synthesizes each distinct unit of the large build once, eight
 at a time, links the unit netlists under the top level and times the whole
 build at the slow corner. The run of the present RTL met 600 MHz with
-+100.1 ps and no failing endpoint, 1,968,394 cells, 230,645 flip-flops,
-80 macros and 388,888 um2. Its five worst paths are the ingress decode of the
-unit run, one in each port. The longest unit, the unpacker, took 49 minutes
-and 2.5 GB, and the timing of the linked netlist 4 minutes and 11.5 GB. No
++91.9 ps and no failing endpoint, 1,942,030 cells, 230,645 flip-flops,
+80 macros and 386,804 um2. Its five worst paths are the ingress decode of the
+unit run, one in each port. The longest unit, the unpacker, took 29 minutes
+and 2.5 GB, and the timing of the linked netlist 4 minutes and 11.4 GB. No
 logic is optimized across units, and the nets between units have no buffer
 tree before placement. Section 11 of the datasheet gives every run and the
 small-build unit figures.
