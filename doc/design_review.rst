@@ -349,7 +349,7 @@ No.   Failing case                                  Severity  Fix               
       and must be written to the same bank. Any                                                                   assertion), passed. make synth-unit of
       bank count collides for a write at a                                                                        snz_link_rx_fec with 58 and 29 macros
       distance from the read that is a multiple of                                                                (+95.7 ps and +126.3 ps) and make
-      the bank count                                                                                              synth-fec (+44.3 ps), passed
+      the bank count                                                                                              synth-fec (+91.9 ps), passed
 18    A FEC build linked to a released adapter      Low       Only FEC builds check the mode, in flag bit 3 of    Top test fec_mode_mismatch (large_mix
       sees mode 0 and takes the link down with the            the HELLO, which released adapters ignore. The FEC  and small_mix: MODE_MISMATCHES 44 then
       new cause. The released adapter has no mode             build goes down on every HELLO of the other mode    90 and LINK_DOWNS 45 then 90 on the FEC

@@ -65,10 +65,6 @@ rows cover every unit, including those whose layout meets sign-off.
        whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - Gate-level simulation, large build
      - The large-build netlist has not been simulated.
-   * - Large FEC build synthesis
-     - make synth-fec ran on the RTL before the registered core reset, the
-       held CXS handshake outputs, the ingress credit check and the training
-       restart on a HELLO echo, and has not been run again. Its figure (section 11.6.1) is of that RTL.
    * - CI run time
      - Missed. .ci/run took 2,193 s on eight cores, above the half hour it
        aims at, and 6,358 s on two cores, inside the limit of 120 minutes

@@ -679,27 +679,25 @@ boundary, puts no buffer tree on the nets between units, leaves the reset
 paths and the worst path of each kind untimed, and does not time the fast
 corner.
 
-The run met 600 MHz, with the figures below. It was made on the RTL before
-the registered core reset, the held CXS handshake outputs, the ingress credit
-check that counts only usable grants and the training restart on a HELLO
-echo, and has not been repeated (section 10.2). Its units were synthesized
-six at a time (``SYN_JOBS=6``) on the 8-core machine, beside
-a CI run, and the wall times below are only a rough guide. The source hash of
-``summary.txt`` is that of the unit runs of section 11.5.
+The run of the present RTL met 600 MHz, with the figures below. Its units
+were synthesized six at a time (``SYN_JOBS=6``) on six cores of the 8-core
+machine, whose other two cores carried a CI run in the first 15 minutes, and
+the whole target took 2,139 s. The source hash of ``summary.txt`` is that of
+the unit runs of section 11.5.
 
 =======================  ==========================================================================
 Figure                   Value
 =======================  ==========================================================================
-Worst setup slack        +44.3 ps
+Worst setup slack        +91.9 ps
 Total negative slack     0.0 ps, no failing endpoint
-Cells                    2,029,458 and 138 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``,
+Cells                    2,008,575 and 138 macros (8 ``fakeram7_256x256``, 72 ``fakeram7_64x256``,
                          58 ``fakeregfile_128x64``)
-Flip-flops               242,098
-Area                     414,780.2 um2
-Five worst paths         +44.3 ps in each of the four ingress ports, and +45.7 ps in port 0, all
-                         from the registered CXSCNTL (``in_cntl_r``) into the view registers of
+Flip-flops               242,115
+Area                     412,975.0 um2
+Five worst paths         +91.9 ps in each of the four ingress ports, and +95.1 ps in port 0, all
+                         from the registered CXSCNTL (``in_cntl_r``) into the slot registers of
                          the slot queue (``o_slots``), as in the released build
-Timing run               233 s and 11.8 GB for loading, linking and timing the netlist
+Timing run               246 s and 11.8 GB for loading, linking and timing the netlist
 =======================  ==========================================================================
 
 The unit runs took the wall times and peak memory below.
@@ -707,16 +705,16 @@ The unit runs took the wall times and peak memory below.
 =====================  ==========  ===========
 Unit                   Wall time   Peak memory
 =====================  ==========  ===========
-``snz_unpacker``       28:13       2.5 GB
-``snz_cxs_ingress``    19:11       1.6 GB
-``snz_lane``           18:10       1.1 GB
-``snz_packer``         14:02       1.1 GB
-``snz_fec_dec``        4:50        0.4 GB
-``snz_link_rx_fec``    4:45        0.5 GB
-``snz_link_tx_fec``    4:29        0.5 GB
-``snz_link_mgr``       3:48        0.5 GB
-``snz_fec_enc``        1:03        0.3 GB
-``snz_cxs_egress``     0:30        0.3 GB
+``snz_unpacker``       29:43       2.5 GB
+``snz_cxs_ingress``    15:02       1.6 GB
+``snz_lane``           14:18       1.1 GB
+``snz_packer``         11:40       1.1 GB
+``snz_link_mgr``       4:57        0.5 GB
+``snz_fec_dec``        3:42        0.4 GB
+``snz_link_rx_fec``    3:38        0.5 GB
+``snz_link_tx_fec``    3:21        0.5 GB
+``snz_fec_enc``        1:21        0.3 GB
+``snz_cxs_egress``     0:28        0.3 GB
 =====================  ==========  ===========
 
 Before the full run the target was checked in parts. Its shell was
