@@ -65,10 +65,11 @@ rows cover every unit, including those whose layout meets sign-off.
        whole. Its make synth-unit timing (section 11.5) stands in for layout.
    * - Gate-level simulation, large build
      - The large-build netlist has not been simulated.
-   * - CI run time
-     - Missed. .ci/run took 2,193 s on eight cores, above the half hour it
-       aims at, and 6,358 s on two cores, inside the limit of 120 minutes
-       but not well inside it (section 12.6.2).
+   * - CI run time on two cores
+     - Missed. .ci/run took 5,940 s on two cores, inside the limit of 120
+       minutes but not well inside it, with the synthesis and gate-level
+       runs on the other six cores of the machine. On eight cores it took
+       1,394 s, inside the half hour it aims at (section 12.6.2).
    * - Formal depth, packer proof
      - The proof is bounded to 6 clocks (make formal). It uses a model of the
        ingress queue views, because the real queues did not finish elaborating

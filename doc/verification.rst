@@ -1702,11 +1702,26 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - Other load on the machine
    * - Present
      - 8
+     - 1,219 s
+     - 175 s
+     - 1,394 s
+     - None
+   * - Present
+     - 2
+     - 5,061 s
+     - 879 s
+     - 5,940 s
+     - Small-build synthesis, the gate-level checks and the two whole-build
+       syntheses, one after the other on the other six cores
+   * - Before the ingress decoder was kept in step after a quarantine clear
+       and the test clear_placement
+     - 8
      - 1,937 s
      - 256 s
      - 2,193 s
      - None
-   * - Present
+   * - Before the ingress decoder was kept in step after a quarantine clear
+       and the test clear_placement
      - 2
      - 5,196 s
      - 1,162 s
@@ -1791,16 +1806,20 @@ restricted with ``taskset -c 0,1``, so ``JOBS=2``. Times are wall times.
      - 4,179 s
      - One synthesis run on the other six cores
 
-The present run passed with 340 passed and 0 failed, 12 of 12 proofs, 44
-mutants killed, 1 equivalent and 2 waived, and coverage of 1,738 of 1,765
-lines (98.5 %), 959 of 972 branches (98.7 %) and 148 of 148 bins. The run
-before it passed with 330 runs and the same proofs and mutants in 1,263 s.
-The ten runs added since then take 248 s together in uninstrumented builds,
-4 % of the 5,993 s of all top-level runs, while the present run took 930 s
-more than the one before it on eight cores, which was not
-explained. The two-core run of the present tree passed with the same
-results in 6,358 s, inside the limit of 120 minutes but not well inside it
-(section 10.2). The two-core run before it was made on the tree with every FEC test of
+The present runs were made on the tree before its documentation took the
+figures of the runs of this section and of sections 11 and 12.9, which
+changed no other file. The eight-core run passed with 342 passed and 0
+failed, 12 of 12 proofs, 44 mutants killed, 1 equivalent and 2 waived, and
+coverage of 1,738 of 1,765 lines (98.5 %), 959 of 972 branches (98.7 %) and
+148 of 148 bins, in 1,394 s, within the half hour. The two-core run passed
+with the same results in 5,940 s, inside the limit of 120 minutes but not
+well inside it (section 10.2). The run before them passed with 340 runs and
+the same proofs, mutants and coverage in 2,193 s on eight cores and in
+6,358 s on two. The two runs of clear_placement added since then took 14 s of
+CPU time together in the eight-core run, and the 799 s by which that run is
+faster was not explained. The
+run before those passed with 330 runs and the same proofs and mutants in
+1,263 s. The two-core run before it was made on the tree with every FEC test of
 ``make test`` but before the FEC window proofs, the FEC cover points, the
 counter maxima and state timer checks of the link manager testbench and
 ``cov_fec_timer_max``. It stopped after the mutants, because M45 survived its

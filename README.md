@@ -147,11 +147,11 @@ Section 10 of the datasheet lists what is not yet met or not yet built.
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | every unit, whole or reduced | the egress, the link manager, the receive link layer and the reduced lane unit passed on their present RTL; transmit link layer not routed, its router over 24 GB (section 10.2); ingress, packer and unpacker not laid out in this release | | `make pnr` |
 | Gate-level netlist: one top-level test | passes | not simulated | `gate_smoke` seed 1 passed, 76,364 checks, on the netlist of `make synth-small` of the present RTL | `make gate-test` |
 | Gate-level netlist started from X: control outputs known after reset | every control output | not simulated | 8,704 checks, none unknown, on the netlist of `make synth-small` of the present RTL | `make gate-reset` |
-| RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 98.4 %, 98.7 %, 148 of 148, all builds merged, FEC builds included | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
+| RTL lines and branches covered, cover point bins hit | 90 %, 90 %, every bin | 98.5 %, 98.7 %, 148 of 148, all builds merged, FEC builds included | merged with the large build | `.ci/run` (`make coverage-report COV_DIR=build`) |
 | Proofs of the credit, window, order and buffer invariants | pass | 12 of 12 (7 unbounded, 3 bounded, 2 cover runs) | | `make formal` |
 | Deliberate one-line RTL faults caught | 30, at most two waived | 44 of 47 caught, 1 equivalent, 2 waived | | `make mutants` |
 | Protocol model checks and planted protocol faults caught | pass, every fault | 7,520, 8,278,012 and 3,611,750 states, 27 of 27 faults | | `make model` |
-| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 2,193 s; two cores: 6,358 s, inside the limit but not well inside it (section 10.2) | | `.ci/run` |
+| CI run time | about half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,394 s; two cores: 5,940 s, inside the limit but not well inside it (section 10.2) | | `.ci/run` |
 | Top-level runs with seeds 1 to 10: made, passed, failed | every run passes | 810, 810, 0 | 800, 800, 0 | `make regress` |
 
 The two directions of the link are measured separately, and the figures
@@ -258,9 +258,10 @@ them. The top-level testbench is compiled with generated functions split at
 1,000 statements and its start-up code unoptimized, which took the large
 build's compile from 2,573 s to 610 s of CPU time. Mutants start from the
 product's own builds and compile only what their change touches. In a fresh
-clone with an empty home folder, the run of this tree took 2,193 s on eight
-cores (1,937 s for lint, elaboration, tests and proofs), passing, against
-1,263 s for the tree before the core reset and credit race tests. A run
-of this tree restricted to two cores with `taskset` passed in 6,358 s
-(5,196 s for lint, elaboration, tests and proofs), inside CI's limit of
-120 minutes but not well inside it (section 12.6 of the datasheet).
+clone with an empty home folder, the run of this tree took 1,394 s on eight
+cores (1,219 s for lint, elaboration, tests and proofs), passing. A run of
+this tree restricted to two cores with `taskset` passed in 5,940 s (5,061 s
+for lint, elaboration, tests and proofs), inside CI's limit of 120 minutes
+but not well inside it (section 12.6 of the datasheet). Both runs were made
+before the documentation took their figures and those of the synthesis and
+gate-level runs.
