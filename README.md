@@ -24,21 +24,22 @@ under traffic, and parity, error containment and the registers. No test of
 `make test` fails, and the known-issues list (section 10 of the datasheet)
 holds no data corruption or hang.
 
-Every sign-off step has passed or has had its second attempt, and the
-misses are listed in section 10.2 of the datasheet. The egress, the link
-manager, the receive link layer and the reduced lane unit met sign-off in
-layouts of their present RTL. The transmit link layer could not be routed,
-because its detailed router needed more than the machine's 24 GB in two
-runs. The ingress, packer and unpacker are not laid out in this release,
-because no size of theirs is under 40,000 cells. For these four units the
-`make synth-unit` timing stands in. Both builds meet 600 MHz in synthesis.
-The netlist of the small-build synthesis of the present RTL passes its
+Every sign-off step has passed or has had its second attempt, and the misses
+are listed in section 10.2 of the datasheet. The egress, the link manager,
+the receive link layer and the reduced lane unit met sign-off in layouts of
+their present RTL. The transmit link layer could not be routed, because its
+detailed router needed more than the machine's 24 GB in two runs. The
+ingress, packer and unpacker are not laid out in this release, because no
+size of theirs is under 40,000 cells. For these four units the `make
+synth-unit` timing stands in. Both builds meet 600 MHz in synthesis. The
+netlist of the small-build synthesis of the present RTL passes its
 gate-level test and reset check, and the large-build netlist has not been
-simulated. The link manager layout, the ingress and link manager unit runs
-and both whole-build syntheses are of the present RTL, and the other unit layouts
-are of RTL whose synthesized source is unchanged since. Some of the
-older runs were made on the RTL before its Verible formatting, which changed
-whitespace and line breaks only (section 12.6.1 of the datasheet).
+simulated. The link manager layout, the ingress and link manager unit runs,
+and the syntheses of both builds and of the large FEC build are of the
+present RTL, and the other unit layouts are of RTL whose synthesized source
+is unchanged since. Some of the older runs were made on the RTL before its
+Verible formatting, which changed whitespace and line breaks only (section
+12.6.1 of the datasheet).
 
 FEC mode, a link layer with Reed-Solomon correction and selective replay for
 longer reach, is built into either build by the top parameter `FEC` (section
@@ -244,8 +245,8 @@ the link comes up and every stream of both dies carries three checked
 packets, with the scoreboard and the flit CRC check on. It passed with
 76,364 checks, the same log as the RTL run, after a build of 1,720 s and a
 run of 37 s. `make gate-reset` starts the netlist from X in Icarus Verilog
-13 and passed its 8,704 output checks in a run of 335 s. The large-build netlist has not been
-simulated (section 12.9 of the datasheet).
+13 and passed its 8,704 output checks in a run of 335 s. The large-build
+netlist has not been simulated (section 12.9 of the datasheet).
 
 `make mutants` applies the 47 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to copies of the RTL: 44 are caught by the test
