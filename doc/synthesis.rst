@@ -683,7 +683,7 @@ The run of the present RTL met 600 MHz, with the figures below. Its units
 were synthesized six at a time (``SYN_JOBS=6``) on six cores of the 8-core
 machine, whose other two cores carried a CI run in the first 15 minutes, and
 the whole target took 2,139 s. The source hash of ``summary.txt`` is that of
-the unit runs of section 11.5.
+the ingress unit runs of section 11.5 and of ``make synth``.
 
 =======================  ==========================================================================
 Figure                   Value
