@@ -419,14 +419,15 @@ testbenches of the ingress and egress and are not part of this suite.
 The tests below exercise the CXS ports at the top level and are listed in
 ``dv/tests/ports_tests.txt``. For them the upstream driver can invert any
 check bit on one flit or one clock, hold the CXSACTIVEREQ check bit wrong,
-send raw flits that break placement, stay in RUN under CXSDEACTHINT, leave
-RUN inside a packet and send on in DEACTIVATE, and drive its pins in core
-reset. The responder can invert the check bit of each of its outputs, grant
-in ACTIVATE ahead of CXSACTIVEACK, hold CXSDEACTHINT and give one grant
-outside its credit account. An ingress monitor with parity actions set
-gives ENDERROR to every packet with a byte in a flit with a data-side parity
-error, so the reference model expects it on the lanes and at the egress.
-Counter changes are checked against values read before the stimulus.
+send raw flits that break placement, with or without CXSLAST, stay in RUN
+under CXSDEACTHINT, leave RUN inside a packet and send on in DEACTIVATE, and
+drive its pins in core reset. The responder can invert the check bit of each
+of its outputs, grant in ACTIVATE ahead of CXSACTIVEACK, hold CXSDEACTHINT and
+give one grant outside its credit account. An ingress monitor with parity
+actions set gives ENDERROR to every packet with a byte in a flit with a
+data-side parity error, so the reference model expects it on the lanes and at
+the egress. Counter changes are checked against values read before the
+stimulus.
 
 =====================  ============================================================  ============
 Test                   Stimulus and purpose                                          Builds
